@@ -1,0 +1,942 @@
+Horley-TCE interface specification
+==================================
+
+Horley-TCE receives frames of TPC hits on a 64-bit AXI4-Stream input and
+sends every frame out again with its hits grouped by cluster. In build F each
+cluster leaves as its hits, word for word, in end-to-end order followed by a
+two-word cluster record (the trailer). In build S each cluster leaves as its
+cluster record alone, in four 32-bit beats. Every input frame gives exactly one
+output frame, which ends with a frame record. Frames leave in arrival order.
+
+This document is the reference for verification. Everything a testbench can
+see at the ports and registers is defined here, and the reference model is
+written from it alone. The last section defines the interfaces between the
+units of the RTL.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - NUM_CHANNELS
+     - 256
+     - pads, channel 0 to 255
+   * - NUM_BINS
+     - 64
+     - time bins after the shift, bin 0 to 63
+   * - MAX_HITS
+     - 1,024
+     - accepted hits per frame
+   * - MAX_SAMPLES
+     - 28
+     - samples per hit
+   * - COMMIT_QUEUE_DEPTH
+     - 4
+     - complete hits and frame ends held between parse and commit
+
+The formal harness is built with the define ``HRL_SMALL`` and uses 16
+channels, 8 bins and 16 hits. Every rule below holds with those sizes in place
+of 256, 64 and 1,024.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - clk
+     - in
+     - 1
+     - single clock for all logic, 480 MHz target
+   * - rst_n
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously inside
+   * - s_axis_tdata
+     - in
+     - 64
+     - input word
+   * - s_axis_tvalid
+     - in
+     - 1
+     - input word valid
+   * - s_axis_tready
+     - out
+     - 1
+     - input word accepted when tvalid and tready are both high
+   * - s_axis_tlast
+     - in
+     - 1
+     - last word of an input frame
+   * - m_axis_tdata
+     - out
+     - 64 (F), 32 (S)
+     - output beat
+   * - m_axis_tvalid
+     - out
+     - 1
+     - output beat valid
+   * - m_axis_tready
+     - in
+     - 1
+     - output beat taken when tvalid and tready are both high
+   * - m_axis_tlast
+     - out
+     - 1
+     - last beat of an output frame (last beat of the frame record)
+   * - psel, penable, pwrite
+     - in
+     - 1 each
+     - APB4 control
+   * - paddr
+     - in
+     - 12
+     - APB4 byte address
+   * - pwdata
+     - in
+     - 32
+     - APB4 write data
+   * - pstrb
+     - in
+     - 4
+     - APB4 write strobes, one per byte lane
+   * - pprot
+     - in
+     - 3
+     - APB4 protection type, ignored
+   * - prdata
+     - out
+     - 32
+     - APB4 read data
+   * - pready
+     - out
+     - 1
+     - APB4 ready
+   * - pslverr
+     - out
+     - 1
+     - APB4 error
+
+The build is chosen by the parameter ``BUILD`` of ``hrl_top``
+(``hrl_pkg::BUILD_F`` or ``hrl_pkg::BUILD_S``). The output width follows from
+it. The streams carry no tkeep, tstrb, tid, tdest or tuser.
+
+Both streams follow the AXI4-Stream handshake. Once m_axis_tvalid is high it
+stays high, with m_axis_tdata and m_axis_tlast held, until the beat is taken.
+s_axis_tready never depends on s_axis_tvalid in the same cycle.
+
+Clock and reset
+---------------
+
+rst_n is asserted asynchronously. Its release is synchronized by two flops, so
+the logic leaves reset on the second rising edge of clk after rst_n rises.
+While the logic is in reset, s_axis_tready, m_axis_tvalid and pready are low,
+so no port accepts or offers a transfer.
+
+Reset clears every control flop: frame sequencing, the pending registers, the
+walk, the emitter, the commit queue, the registers (to their reset values) and
+the counters. RAM contents are not reset. After reset the block clears every
+cell of both frame contexts (INIT), which takes 2,048 cycles. During INIT
+s_axis_tready stays low and the APB registers are accessible, with
+STATUS.INIT_BUSY set. In the first cycle after INIT, s_axis_tready can be high
+and a word offered then is accepted.
+
+A reset in any state (filling, walking, emitting, scrubbing or INIT) has the
+same effect. The output frame in progress is cut off without its frame record
+and the frames held inside are lost. The stream partners share the reset, as
+AXI4-Stream requires, so the input source restarts at a frame boundary and the
+output sink discards the partial frame. The first frame record sent after
+reset has FIRST_AFTER_RESET set and frame sequence number 0.
+
+Input stream
+------------
+
+An input frame is a sequence of 64-bit words with s_axis_tlast on its last
+word. A hit is one header word followed by ceil(count / 4) sample words, so a
+hit is two to eight words long. A frame without hits is sent as one null word
+with tlast.
+
+Word type
+^^^^^^^^^
+
+Bits 63:60 of a word where a header is due give its type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - type
+     - action
+   * - 0x0
+     - null word
+     - ignored, bits 59:0 are not checked. With tlast it ends the frame.
+   * - 0x1
+     - hit header
+     - starts a hit
+   * - any other
+     - reserved
+     - loss of step, the frame is aborted
+
+Hit header
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - 63:60
+     - TYPE
+     - 0x1
+   * - 59:48
+     - RAW_TIME
+     - time stamp in sampling clocks
+   * - 47:40
+     - CHANNEL
+     - pad number, 0 to 255
+   * - 39:32
+     - FE_FLAGS
+     - front-end flags, not interpreted, passed through in F
+   * - 31:29
+     - reserved
+     - must be zero
+   * - 28:24
+     - COUNT
+     - number of samples, 1 to 28
+   * - 23:0
+     - reserved
+     - must be zero
+
+The time bin of a hit is RAW_TIME shifted right by CTRL.TBIN_SHIFT.
+
+Sample words
+^^^^^^^^^^^^
+
+A sample word carries four unsigned 16-bit samples, sample 4i in bits 15:0,
+4i+1 in bits 31:16, 4i+2 in bits 47:32 and 4i+3 in bits 63:48. Sample words
+have no type field. The front end sets the unused slots of a hit's last word
+to zero. The block forwards them unchanged in F and ignores them in the charge
+sum and peak.
+
+The charge of a hit is the sum of its COUNT samples (at most 21 bits) and its
+peak is the largest of them.
+
+Format checks and drops
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A header is checked in the order of the table. The first matching row
+decides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - action
+     - frame record
+   * - COUNT is 0 or above 28
+     - loss of step. The count is the only source of the hit's length, so the
+       frame is aborted
+     - ABORT, FORMAT
+   * - tlast on the header word
+     - the hit is dropped and the frame ends
+     - FORMAT, dropped + 1
+   * - a reserved header bit is set
+     - the hit and its sample words are dropped
+     - FORMAT, dropped + 1
+   * - CHANNEL of NUM_CHANNELS or more (possible only in the formal size)
+     - the same
+     - FORMAT, dropped + 1
+   * - time bin of NUM_BINS or more after the shift
+     - the same
+     - FORMAT, dropped + 1
+   * - tlast on a sample word before the hit's last word
+     - the partial hit is dropped and the frame ends
+     - FORMAT, dropped + 1
+
+A hit that passes every check and whose last word arrives is complete.
+Complete hits are numbered from 0 in arrival order. The number is the hit's
+hit number.
+
+Overflow
+^^^^^^^^
+
+The 1,025th complete hit of a frame overflows. With CTRL.OVF_POLICY = 0 (keep,
+the reset value) hits 0 to 1,023 are kept, this hit and every later hit header
+of the frame are dropped and counted, and parsing goes on to tlast with the
+format checks above. With CTRL.OVF_POLICY = 1 (drop) the frame is aborted at
+the last word of the 1,025th hit. Both set OVERFLOW in the frame record.
+
+Abort
+^^^^^
+
+A frame is aborted on loss of step or on overflow under the drop policy. The
+words after the aborting word are discarded up to and including tlast. No hit
+of an aborted frame leaves the block. Its output frame is the frame record
+alone, with ABORT set, ACCEPTED and CLUSTERS zero, and DROPPED equal to the
+number of hit headers (type 0x1) parsed in the frame up to and including the
+aborting word. The frame context is scrubbed, which the output does not show.
+
+Counting rule
+^^^^^^^^^^^^^
+
+For every frame, the number of hit headers parsed equals ACCEPTED plus
+DROPPED. Words discarded after an abort are not parsed. A header word that
+carries tlast is parsed.
+
+Configuration sampling
+^^^^^^^^^^^^^^^^^^^^^^
+
+TBIN_SHIFT and OVF_POLICY are sampled at the first word of each frame and hold
+for the whole frame. A register write in mid-frame takes effect from the next
+frame on. The value of TBIN_SHIFT used is reported in the frame record.
+
+Clustering
+----------
+
+Two hits are neighbors when their channels differ by exactly one and their
+time bins differ by at most one. Hits on the same channel are never
+neighbors. A component is a maximal set of hits connected through neighbor
+pairs, as found by ``scipy.ndimage.label`` with the structuring element that
+links channels one apart with bins at most one apart.
+
+Cells and collisions
+^^^^^^^^^^^^^^^^^^^^
+
+A cell is the pair (channel, time bin). The first complete hit of a frame in a
+cell owns it. Every later hit of the frame in the same cell is a collision
+hit. A collision hit takes part in no neighbor relation during the walk and
+always leaves as a cluster of its own, with COLLISION set in its record. The
+owner of the cell is clustered normally.
+
+Walk order
+^^^^^^^^^^
+
+The order of hits and clusters at the output is fixed by the following
+procedure, applied to the accepted (kept) hits of a frame. ``pending`` starts
+as the set of all accepted hits. ``owner(c, b)`` is the hit owning cell
+(c, b), if any. The neighbor order of a hit at (c, b) is (c+1, b),
+(c+1, b-1), (c+1, b+1), (c-1, b), (c-1, b-1), (c-1, b+1). Cells outside
+channels 0 to 255 and bins 0 to 63 are skipped, never wrapped.
+
+.. code-block:: text
+
+   next(h) = the first cell in the neighbor order of h whose owner is pending
+
+   while pending is not empty:
+       e = the highest hit number in pending          # entry
+       remove e from pending
+       if e is a collision hit:
+           emit cluster [e]
+           continue
+       r = the second cell in the neighbor order of e whose owner is pending,
+           evaluated right after e is removed                 # return hit
+       first = [e]
+       h = e
+       while next(h) exists:
+           h = owner(next(h)); remove h from pending; append h to first
+       second = []
+       if r exists and r's owner is still pending:
+           h = owner(r); remove h from pending; second = [h]
+           while next(h) exists:
+               h = owner(next(h)); remove h from pending; append h to second
+       emit cluster reverse(first) + second
+
+``next(h)`` is evaluated after every earlier hit, h included, has been removed
+from pending. A collision hit is never the owner of a cell, so it is reached
+only as an entry. Hits that a chain passes over stay pending and start later
+clusters. An unbranched component therefore leaves as exactly one cluster, and
+consecutive hits of a cluster are always neighbors.
+
+Clusters are emitted in the order in which their entries are taken. The
+emission order of a cluster's hits is ``reverse(first) + second``, so the
+cluster runs from one end to the other.
+
+Output stream
+-------------
+
+Build F
+^^^^^^^
+
+For every cluster in walk order, each of its hits is sent as all of its input
+words, header first, exactly as received. The cluster record follows as two
+words, word 0 first. After the last cluster the frame record follows as two
+words with tlast on word 1. A frame without clusters sends the frame record
+alone. One output frame therefore has W + 2C + 2 beats, W being the words of
+its accepted hits and C its cluster count.
+
+Build S
+^^^^^^^
+
+Every cluster record is sent as four 32-bit beats: word 0 bits 63:32, word 0
+bits 31:0, word 1 bits 63:32, word 1 bits 31:0. The frame record follows in
+the same way with tlast on its fourth beat. One output frame has 4C + 4 beats.
+
+Cluster record
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - description
+   * - 0
+     - 63:60
+     - TYPE
+     - 0xC
+   * - 0
+     - 59
+     - COLLISION
+     - the cluster is a collision hit
+   * - 0
+     - 58
+     - FRAME_EDGE
+     - a hit of the cluster lies in bin 0 or bin 63
+   * - 0
+     - 57:56
+     - reserved
+     - zero
+   * - 0
+     - 55:48
+     - CHANNEL_MIN
+     - lowest channel of the cluster
+   * - 0
+     - 47:40
+     - CHANNEL_MAX
+     - highest channel
+   * - 0
+     - 39:34
+     - BIN_MIN
+     - lowest time bin
+   * - 0
+     - 33:28
+     - BIN_MAX
+     - highest time bin
+   * - 0
+     - 27
+     - reserved
+     - zero
+   * - 0
+     - 26:16
+     - HIT_COUNT
+     - hits in the cluster, 1 to 1,024
+   * - 0
+     - 15:0
+     - PEAK
+     - largest hit peak
+   * - 1
+     - 63:32
+     - CHARGE
+     - sum of the hit charges Q = sum(q)
+   * - 1
+     - 31:16
+     - CHANNEL_CENTROID
+     - floor(64 * sum(q * c) / Q), in 1/64 channel
+   * - 1
+     - 15:0
+     - BIN_CENTROID
+     - floor(64 * sum(q * b) / Q), in 1/64 bin
+
+Sums run over the hits of the cluster, with q the hit charge, c its channel
+and b its time bin. When Q is zero, CHANNEL_CENTROID is
+32 * (CHANNEL_MIN + CHANNEL_MAX) and BIN_CENTROID is 32 * (BIN_MIN + BIN_MAX).
+
+Frame record
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - description
+   * - 0
+     - 63:60
+     - TYPE
+     - 0xF
+   * - 0
+     - 59
+     - OVERFLOW
+     - the frame had a 1,025th complete hit
+   * - 0
+     - 58
+     - ABORT
+     - the frame was aborted
+   * - 0
+     - 57
+     - FORMAT
+     - the frame had a format error of any row of the format table
+   * - 0
+     - 56
+     - FIRST_AFTER_RESET
+     - first frame record sent after reset
+   * - 0
+     - 55:52
+     - reserved
+     - zero
+   * - 0
+     - 51:48
+     - TBIN_SHIFT
+     - shift used for the frame
+   * - 0
+     - 47:32
+     - SEQUENCE
+     - input frame number since reset, modulo 65,536
+   * - 0
+     - 31:16
+     - ACCEPTED
+     - hits sent in this frame
+   * - 0
+     - 15:0
+     - DROPPED
+     - hit headers parsed and not sent
+   * - 1
+     - 63:48
+     - CLUSTERS
+     - cluster records sent in this frame
+   * - 1
+     - 47:0
+     - reserved
+     - zero
+
+Every input frame, null and aborted ones included, takes one sequence number.
+
+Registers
+---------
+
+The APB4 slave has no wait states. PREADY is high in every access phase once
+the logic is out of reset, and low while it is in reset. paddr bits 1:0 are
+ignored. An access to an address not in the table completes with PSLVERR high,
+reads zero and changes nothing. pprot is ignored. A write updates only the
+byte lanes whose pstrb bit is set. Writes to read-only registers are ignored
+without an error. Counters are 32 bits, wrap around and are cleared only by
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - description
+   * - 0x000
+     - ID
+     - RO
+     - 0x4852_4C46 (F), 0x4852_4C53 (S)
+     - block identifier, bits 7:0 give the build
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - major version in bits 31:16, minor in bits 15:0
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - bits 3:0 TBIN_SHIFT, bit 8 OVF_POLICY (0 keep, 1 drop), other bits
+       read zero
+   * - 0x00C
+     - STATUS
+     - RO
+     - see below
+     - engine state
+   * - 0x010
+     - FRAMES_IN
+     - RO
+     - 0
+     - input frames whose tlast was accepted
+   * - 0x014
+     - FRAMES_OUT
+     - RO
+     - 0
+     - output frames whose last beat was taken
+   * - 0x018
+     - HITS_ACCEPTED
+     - RO
+     - 0
+     - sum of ACCEPTED over frames whose fill has ended
+   * - 0x01C
+     - HITS_DROPPED
+     - RO
+     - 0
+     - sum of DROPPED over frames whose fill has ended
+   * - 0x020
+     - COLLISIONS
+     - RO
+     - 0
+     - cluster records with COLLISION sent
+   * - 0x024
+     - CLUSTERS
+     - RO
+     - 0
+     - cluster records sent
+   * - 0x028
+     - OVERFLOWS
+     - RO
+     - 0
+     - frames with OVERFLOW whose fill has ended
+   * - 0x02C
+     - ABORTS
+     - RO
+     - 0
+     - frames with ABORT whose fill has ended
+   * - 0x030
+     - DRAIN_LAST
+     - RO
+     - 0
+     - drain of the last walk that ended, in cycles
+   * - 0x034
+     - DRAIN_MAX
+     - RW
+     - 0
+     - largest drain since reset or since the last write, which clears it
+
+STATUS bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - description
+   * - 0
+     - INIT_BUSY
+     - cell clearing after reset in progress, set on the first cycle after
+       reset
+   * - 1, 2
+     - CTX_BUSY
+     - frame context 0, 1 holds a frame (from the start of its fill to the
+       end of its walk)
+   * - 3, 4
+     - EBUF_BUSY
+     - emission buffer 0, 1 holds a frame (from the start of its walk to the
+       end of its emission)
+   * - 5, 6, 7
+     - SLOT_BUSY
+     - payload slot 0, 1, 2 holds a frame (F, from its first word to the end
+       of its emission). Zero in S
+   * - 8
+     - WALK_ACTIVE
+     - a walk slot is in progress
+   * - 9
+     - SCRUB_ACTIVE
+     - a frame context is being scrubbed
+
+Frame flow and throughput
+-------------------------
+
+Frame k uses frame context k mod 2, emission buffer k mod 2 and, in F,
+payload slot k mod 3. Its words can be accepted as soon as its payload slot is
+free (the emission of frame k-3 has ended) and the commit queue has room. Its
+complete hits are written into the frame context once the walk of frame k-2
+has ended. Its walk starts once its last hit is written, the walk of frame k-1
+has ended and its emission buffer is free (the emission of frame k-2 has
+ended). Its emission starts once its walk has started and the emission of
+frame k-1 has ended.
+
+The walk spends exactly five cycles on every accepted hit, whatever the
+cluster topology. When the next frame is ready, its first walk slot follows
+the last slot of the previous frame with no gap.
+
+Drain
+^^^^^
+
+The drain of a frame is the number of cycles from the first cycle of its first
+walk slot to the cycle in which its frame context is released, both
+included. It is 5n + 1 for a frame of n accepted hits (1 for a frame with
+none) and is reported in DRAIN_LAST and DRAIN_MAX. The release cycle of one
+frame is the first cycle of the next frame's first walk slot when that frame
+is ready.
+
+Sustained rates
+^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - rate
+   * - input, short term
+     - one word per cycle while the payload slot, the commit queue and the
+       frame context allow it
+   * - input, sustained, output always ready (S)
+     - min(1, W / 5n) words per cycle for frames of n hits in W words
+   * - output F, always ready
+     - W + 2C + 2 beats per frame at one beat per cycle, so F sustains at most
+       W / (W + 2C + 2) of full input load
+   * - output S
+     - 4C + 4 beats per frame
+
+A frame of 15-sample hits has W = 5n, so the walk keeps pace with the input.
+The commit queue lets the input run ahead of a frame context that is still
+being walked, so a source sending 15-sample hits without gaps is never
+stalled by the contexts in S.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two or three hits of a frame in one cell
+     - the first complete hit owns the cell, the others are collision hits
+       and leave as singletons with COLLISION set
+   * - hits committed on one cell bank in consecutive commit slots (two
+       cycles apart)
+     - each commit reads the cell and writes it in the next cycle, so the
+       later hit sees the earlier write and no write is ever in flight at a
+       read
+   * - walk writes and emitter reads on one emission buffer
+     - the write goes first and the emitter's read waits a cycle. The output
+       order is unchanged
+   * - output stalled with every payload slot and both emission buffers full
+     - s_axis_tready falls once the commit queue is full or no payload slot
+       is free. No word is lost and every frame leaves complete and in order
+       when the output resumes
+   * - register write in mid-frame
+     - takes effect from the next frame's first word
+   * - APB access during INIT
+     - completes normally
+   * - reset in any state
+     - see Clock and reset
+
+Unit interfaces
+---------------
+
+The RTL is split into the units below. Shared types and sizes are in
+``hrl_pkg``. Signal names follow source_destination_meaning with a stage
+suffix ``_sN`` naming the pipeline stage of the producing unit in which the
+value is valid. Unit ports carry the names used below; the stage suffix is
+added inside the units. Status and data signals between units are driven by
+flops of the producer. RAM requests may be decoded from the requester's flops
+in the cycle they are presented. Every request is a single-cycle pulse, and
+read data from a RAM is valid in the cycle after the request and held until
+the next read.
+
+RAM wrapper
+^^^^^^^^^^^
+
+``hrl_ram_sp #(DEPTH, WIDTH)`` has ports clk, en, we, addr, wdata and rdata.
+A read (en high, we low) presents the word on rdata in the next cycle and
+holds it until the next read. A write (en and we high) stores wdata and leaves
+rdata undefined. In simulation the contents start random. In synthesis
+(``SYNTHESIS`` defined) arrays over 4,096 bits are built from the flow's
+fakeram7_2048x39 macros.
+
+ingest to ctl
+^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - description
+   * - ctl_ingest_enable
+     - logic
+     - INIT has finished, parsing may run
+   * - ctl_ingest_cfg
+     - ctrl_cfg_t
+     - live CTRL fields, sampled by ingest at each frame's first word
+   * - ctl_ingest_slot_free
+     - logic
+     - F: the payload slot of the next frame to be parsed is free. Tied high
+       in S
+   * - ingest_ctl_frame_start
+     - pulse
+     - the first word of a frame was accepted (F: its payload slot is taken)
+   * - ingest_ctl_frame_in
+     - pulse
+     - a word with tlast was accepted (FRAMES_IN)
+   * - ingest_ctl_fill_req
+     - level
+     - the commit stage holds the first entry of a frame without a context
+   * - ctl_ingest_fill_grant
+     - pulse
+     - the frame context of that frame is now allocated to it. Commits may
+       start in the next cycle
+   * - ingest_ctl_fill_done
+     - pulse
+     - the frame-end token left the commit stage and every commit of the
+       frame is written
+   * - ingest_ctl_fill_summary
+     - fill_summary_t
+     - valid with fill_done: committed hits, dropped count, flags, shift
+
+ingest to store, pend and hitbuf (commit)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A commit reads the hit's cell in one cycle and, in the next, writes the cell
+(unless taken), writes the hit table row and pointer table row and sets the
+pend bit. The next commit's read follows in the cycle after that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - description
+   * - ingest_store_cell_en, ingest_store_cell_we
+     - logic
+     - one cell bank access
+   * - ingest_store_cell_ctx
+     - logic
+     - frame context
+   * - ingest_store_cell_bank
+     - [BANK_W-1:0]
+     - bank {channel[0], bin[1:0]}
+   * - ingest_store_cell_addr
+     - [CELL_ADDR_W-1:0]
+     - address {channel[7:1], bin[5:2]}
+   * - ingest_store_cell_wdata
+     - cell_t
+     - valid and hit number
+   * - ingest_store_row_en, ingest_store_row_ctx, ingest_store_row_addr,
+       ingest_store_row_wdata
+     - logic, logic, [HIT_W-1:0], hit_row_t
+     - hit table write
+   * - ingest_hitbuf_ptr_en, ingest_hitbuf_ptr_ctx, ingest_hitbuf_ptr_addr,
+       ingest_hitbuf_ptr_wdata
+     - logic, logic, [HIT_W-1:0], payload_ptr_t
+     - pointer table write (F)
+   * - ingest_hitbuf_word_en, ingest_hitbuf_word_slot,
+       ingest_hitbuf_word_addr, ingest_hitbuf_word_wdata
+     - logic, [SLOT_W-1:0], [SLOT_ADDR_W-1:0], [63:0]
+     - payload word write (F)
+   * - ingest_pend_set_en, ingest_pend_set_hit
+     - [NUM_CTX-1:0], [HIT_W-1:0]
+     - set one pend bit
+   * - store_cell_rdata
+     - cell_t [NUM_CTX][NUM_BANKS]
+     - registered bank outputs, shared by ingest and walk
+
+walk, pend, store and hitbuf
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - description
+   * - walk_store_cell_ctx
+     - logic
+     - frame context of the walk's bank accesses
+   * - walk_store_cell_en, walk_store_cell_we
+     - [NUM_BANKS-1:0] each
+     - per bank access. Every walk write is a clear to zero
+   * - walk_store_cell_addr
+     - [CELL_ADDR_W-1:0] [NUM_BANKS]
+     - per bank address
+   * - walk_store_row_en, walk_store_row_ctx, walk_store_row_addr
+     - logic, logic, [HIT_W-1:0]
+     - hit table read. The same request reads the pointer table in F
+   * - store_walk_row_rdata
+     - hit_row_t
+     - hit table row of the last walk read
+   * - hitbuf_walk_ptr_rdata
+     - payload_ptr_t
+     - pointer table row of the last walk read (F)
+   * - walk_pend_clear_en, walk_pend_clear_hit
+     - [NUM_CTX-1:0], [HIT_W-1:0]
+     - clear one pend bit
+   * - pend_walk_pending
+     - [MAX_HITS-1:0] [NUM_CTX]
+     - live pend registers
+   * - pend_walk_cand_valid, pend_walk_cand
+     - [NUM_CTX-1:0], [HIT_W-1:0] [NUM_CTX]
+     - highest pending hit number. A set or clear at edge t shows at edge t+2
+
+ctl to store and pend
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - description
+   * - store_ctl_init_busy
+     - level
+     - INIT in progress, high from the first cycle after reset
+   * - ctl_store_scrub_start, ctl_store_scrub_ctx, ctl_store_scrub_hits
+     - pulse, logic, [HIT_COUNT_W-1:0]
+     - replay hit table rows 0 to hits-1 of the context and clear each
+       non-collision cell
+   * - store_ctl_scrub_done
+     - pulse
+     - the last scrub write is done
+   * - ctl_pend_clear_all
+     - [NUM_CTX-1:0]
+     - clear a whole pend register
+   * - ctl_pend_gate_en
+     - [NUM_CTX-1:0]
+     - clock gate enable of a context, high while the context holds a frame
+       and in the cycle its fill is granted. Combinational from ctl's state
+       and the grant
+
+ctl, walk and emit
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - description
+   * - ctl_walk_frame_valid, ctl_walk_frame
+     - logic, frame_desc_t
+     - the next frame in order is ready for its walk (filled, scrubbed if
+       aborted, encoder settled, emission buffer free). Held until taken
+   * - walk_ctl_frame_take
+     - pulse
+     - the walk takes the frame, in the cycle its first slot starts (or, for
+       a frame of zero hits, the cycle it is passed through)
+   * - walk_ctl_release, walk_ctl_release_ctx
+     - pulse, logic
+     - the walk of a frame has ended and its context is free. For a frame
+       with n hits it is 5n cycles after the take
+   * - walk_emit_frame_start, walk_emit_frame
+     - pulse, frame_desc_t
+     - a frame enters the walk side of emit
+   * - walk_emit_hit_valid, walk_emit_hit
+     - pulse, walk_hit_t
+     - one visited hit, at most one per five cycles, in visiting order
+   * - walk_emit_frame_end
+     - pulse
+     - the frame's last hit event has been sent
+   * - emit_hitbuf_word_en, emit_hitbuf_word_slot, emit_hitbuf_word_addr
+     - logic, [SLOT_W-1:0], [SLOT_ADDR_W-1:0]
+     - payload word read (F)
+   * - hitbuf_emit_word_rdata
+     - [63:0]
+     - payload word
+   * - emit_ctl_frame_done, emit_ctl_frame_ebuf, emit_ctl_frame_slot
+     - pulse, logic, [SLOT_W-1:0]
+     - the last beat of a frame record was taken. The emission buffer and
+       payload slot are free
+   * - emit_ctl_cluster_sent, emit_ctl_cluster_collision
+     - pulse, logic
+     - a cluster record's last beat was taken (CLUSTERS, COLLISIONS)
+   * - walk_ctl_active
+     - logic
+     - high while a walk slot is in progress (STATUS.WALK_ACTIVE)
+
+In a walk_hit_t, ``entry`` marks the first hit of a cluster, ``side`` the
+side it belongs to (the entry is on the first side), ``end_first`` the last
+hit of the first side, ``second_follows`` on that hit whether a second side
+follows, and ``end_cluster`` the cluster's last visited hit.

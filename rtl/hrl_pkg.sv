@@ -1,0 +1,241 @@
+package hrl_pkg;
+
+  // builds
+  typedef enum logic {
+    BUILD_F = 1'b0,
+    BUILD_S = 1'b1
+  } build_e;
+
+  // array sizes; HRL_SMALL selects the formal harness size
+`ifdef HRL_SMALL
+  localparam int unsigned CH_W = 4;
+  localparam int unsigned BIN_W = 3;
+  localparam int unsigned HIT_W = 4;
+`else
+  localparam int unsigned CH_W = 8;
+  localparam int unsigned BIN_W = 6;
+  localparam int unsigned HIT_W = 10;
+`endif
+  localparam int unsigned NUM_CHANNELS = 1 << CH_W;
+  localparam int unsigned NUM_BINS = 1 << BIN_W;
+  localparam int unsigned MAX_HITS = 1 << HIT_W;
+  localparam int unsigned HIT_COUNT_W = HIT_W + 1;
+
+  // input stream
+  localparam int unsigned AXIS_IN_W = 64;
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned SAMPLES_PER_WORD = 4;
+  localparam int unsigned MAX_SAMPLES = 28;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned RAW_TIME_W = 12;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned HIT_WORDS_MAX = 8;
+  localparam int unsigned HIT_WORDS_W = 4;
+
+  // output stream
+  localparam int unsigned AXIS_OUT_F_W = 64;
+  localparam int unsigned AXIS_OUT_S_W = 32;
+
+  // payload slots (F)
+  localparam int unsigned NUM_SLOTS = 3;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOT_ADDR_W = HIT_W + 3;
+  localparam int unsigned SLOT_WORDS = 1 << SLOT_ADDR_W;
+
+  // frame contexts, emission buffers
+  localparam int unsigned NUM_CTX = 2;
+  localparam int unsigned NUM_EBUF = 2;
+
+  // cell banks: bank {channel[0], bin[1:0]}, address {channel[CH_W-1:1], bin[BIN_W-1:2]}
+  localparam int unsigned NUM_BANKS = 8;
+  localparam int unsigned BANK_W = 3;
+  localparam int unsigned CELL_ADDR_W = (CH_W - 1) + (BIN_W - 2);
+  localparam int unsigned CELL_DEPTH = 1 << CELL_ADDR_W;
+
+  // hit and cluster arithmetic
+  localparam int unsigned HIT_CHARGE_W = 21;
+  localparam int unsigned CLUSTER_CHARGE_W = 32;
+  localparam int unsigned MOMENT_W = 40;
+  localparam int unsigned CENTROID_W = 16;
+  localparam int unsigned CENTROID_FRAC_W = 6;
+
+  // emission buffer
+  localparam int unsigned STACK_ADDR_W = HIT_W + 1;
+  localparam int unsigned STACK_DEPTH = 1 << STACK_ADDR_W;
+
+  // frame bookkeeping
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned FRAME_COUNT_W = 16;
+
+  // ingest commit queue, in hits and frame-end tokens
+  localparam int unsigned COMMIT_QUEUE_DEPTH = 4;
+
+  // walk
+  localparam int unsigned WALK_SLOT_CYCLES = 5;
+  localparam int unsigned DRAIN_OFFSET = 1;
+  localparam int unsigned ENCODER_LATENCY = 2;
+
+  // init after reset
+  localparam int unsigned INIT_CYCLES = CELL_DEPTH;
+
+  // word types (bits 63:60 of every 64-bit word that has one)
+  typedef enum logic [3:0] {
+    WT_NULL    = 4'h0,
+    WT_HIT     = 4'h1,
+    WT_CLUSTER = 4'hC,
+    WT_FRAME   = 4'hF
+  } word_type_e;
+
+  // input hit header
+  typedef struct packed {
+    word_type_e            word_type;
+    logic [RAW_TIME_W-1:0] raw_time;
+    logic [7:0]            channel;
+    logic [7:0]            fe_flags;
+    logic [2:0]            reserved_hi;
+    logic [COUNT_W-1:0]    count;
+    logic [23:0]           reserved_lo;
+  } hit_header_t;
+
+  // cluster record, word 0 then word 1
+  typedef struct packed {
+    word_type_e           word_type;
+    logic                 collision;
+    logic                 frame_edge;
+    logic [1:0]           reserved_a;
+    logic [7:0]           channel_min;
+    logic [7:0]           channel_max;
+    logic [5:0]           bin_min;
+    logic [5:0]           bin_max;
+    logic                 reserved_b;
+    logic [10:0]          hit_count;
+    logic [SAMPLE_W-1:0]  peak;
+    logic [CLUSTER_CHARGE_W-1:0] charge;
+    logic [CENTROID_W-1:0] channel_centroid;
+    logic [CENTROID_W-1:0] bin_centroid;
+  } cluster_record_t;
+
+  // frame record, word 0 then word 1
+  typedef struct packed {
+    word_type_e               word_type;
+    logic                     overflow;
+    logic                     abort;
+    logic                     format_error;
+    logic                     first_after_reset;
+    logic [3:0]               reserved_a;
+    logic [SHIFT_W-1:0]       tbin_shift;
+    logic [SEQ_W-1:0]         frame_seq;
+    logic [FRAME_COUNT_W-1:0] accepted;
+    logic [FRAME_COUNT_W-1:0] dropped;
+    logic [FRAME_COUNT_W-1:0] clusters;
+    logic [47:0]              reserved_b;
+  } frame_record_t;
+
+  // cell bank entry
+  typedef struct packed {
+    logic             valid;
+    logic [HIT_W-1:0] hit;
+  } cell_t;
+
+  // hit table row
+  typedef struct packed {
+    logic [CH_W-1:0]         channel;
+    logic [BIN_W-1:0]        bin;
+    logic                    collision;
+    logic [HIT_CHARGE_W-1:0] charge;
+    logic [SAMPLE_W-1:0]     peak;
+  } hit_row_t;
+
+  // pointer table row (F)
+  typedef struct packed {
+    logic [SLOT_ADDR_W-1:0] start;
+    logic [HIT_WORDS_W-1:0] words;
+  } payload_ptr_t;
+
+  // per-frame summary at the end of fill
+  typedef struct packed {
+    logic [HIT_COUNT_W-1:0]   committed;
+    logic [FRAME_COUNT_W-1:0] dropped;
+    logic                     overflow;
+    logic                     abort;
+    logic                     format_error;
+    logic [SHIFT_W-1:0]       tbin_shift;
+  } fill_summary_t;
+
+  // frame descriptor from sequencing to walk and emit
+  typedef struct packed {
+    logic                     ctx;
+    logic                     ebuf;
+    logic [SLOT_W-1:0]        slot;
+    logic [HIT_COUNT_W-1:0]   hits;
+    logic [SEQ_W-1:0]         frame_seq;
+    logic                     first_after_reset;
+    logic [FRAME_COUNT_W-1:0] dropped;
+    logic                     overflow;
+    logic                     abort;
+    logic                     format_error;
+    logic [SHIFT_W-1:0]       tbin_shift;
+  } frame_desc_t;
+
+  // cluster side of a visited hit
+  typedef enum logic {
+    SIDE_FIRST  = 1'b0,
+    SIDE_SECOND = 1'b1
+  } side_e;
+
+  // visited hit, walk to emit
+  typedef struct packed {
+    logic [HIT_W-1:0]        hit;
+    logic [CH_W-1:0]         channel;
+    logic [BIN_W-1:0]        bin;
+    logic                    collision;
+    logic [HIT_CHARGE_W-1:0] charge;
+    logic [SAMPLE_W-1:0]     peak;
+    payload_ptr_t            ptr;
+    logic                    entry;
+    side_e                   side;
+    logic                    end_first;
+    logic                    second_follows;
+    logic                    end_cluster;
+  } walk_hit_t;
+
+  // control register fields
+  typedef struct packed {
+    logic               ovf_drop;
+    logic [SHIFT_W-1:0] tbin_shift;
+  } ctrl_cfg_t;
+
+  // APB register map (byte addresses)
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAMES_IN = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAMES_OUT = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_HITS_ACCEPTED = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_HITS_DROPPED = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_COLLISIONS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_CLUSTERS = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_OVERFLOWS = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_ABORTS = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_DRAIN_LAST = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_DRAIN_MAX = 12'h034;
+
+  localparam logic [31:0] ID_VALUE = 32'h4852_4C00;
+  localparam logic [7:0] ID_BUILD_F = 8'h46;
+  localparam logic [7:0] ID_BUILD_S = 8'h53;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // cell bank and address of a cell
+  function automatic logic [BANK_W-1:0] cell_bank(input logic [CH_W-1:0] channel,
+                                                  input logic [BIN_W-1:0] bin);
+    return {channel[0], bin[1:0]};
+  endfunction
+
+  function automatic logic [CELL_ADDR_W-1:0] cell_addr(input logic [CH_W-1:0] channel,
+                                                       input logic [BIN_W-1:0] bin);
+    return {channel[CH_W-1:1], bin[BIN_W-1:2]};
+  endfunction
+
+endpackage
