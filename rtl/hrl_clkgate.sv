@@ -1,0 +1,32 @@
+module hrl_clkgate (
+    input  logic clk,
+    input  logic en,
+    input  logic test_en,
+    output logic gclk
+);
+
+`ifdef SYNTHESIS
+
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(gclk)
+  );
+
+`else
+
+  logic en_latch;
+
+  // enable latch, transparent while clk is low
+  always_latch begin
+    if (!clk) begin
+      en_latch = en || test_en;
+    end
+  end
+
+  assign gclk = clk && en_latch;
+
+`endif
+
+endmodule
