@@ -1,0 +1,278 @@
+// verilator lint_off DECLFILENAME
+// the storage checkers share one file with their bind statements
+module hrl_idstore_checker
+  import hrl_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] init_cell_req,
+    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] scrub_cell_req,
+    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] walk_cell_req,
+    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req,
+    input logic [    NUM_CTX-1:0]                scrub_row_req,
+    input logic [    NUM_CTX-1:0]                walk_row_req,
+    input logic [    NUM_CTX-1:0]                fill_row_req,
+    input logic                                  store_ctl_init_busy,
+    input logic                                  ctl_store_scrub_start,
+    input logic                                  ctl_store_scrub_ctx,
+    input logic [HIT_COUNT_W-1:0]                ctl_store_scrub_hits,
+    input logic                                  scrub_row_en,
+    input logic                                  scrub_row_ctx,
+    input logic [      HIT_W-1:0]                scrub_row_addr,
+    input logic                                  scrub_cell_en,
+    input logic                                  store_ctl_scrub_done
+);
+
+  localparam int unsigned SCRUB_TAIL_CYCLES = 3;
+  localparam int unsigned INIT_COUNT_W = CELL_ADDR_W + 1;
+  localparam int unsigned DONE_COUNT_W = HIT_COUNT_W + 2;
+
+  logic [INIT_COUNT_W-1:0] init_cycles;
+  logic scrub_ctx;
+  logic [HIT_COUNT_W-1:0] scrub_rows_left;
+  logic [HIT_W-1:0] scrub_next_row;
+  logic [DONE_COUNT_W-1:0] scrub_done_in;
+
+  // cycles since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_cycles <= '0;
+    end else if (init_cycles <= INIT_COUNT_W'(INIT_CYCLES)) begin
+      init_cycles <= init_cycles + 1'b1;
+    end
+  end
+
+  // expected scrub sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_ctx <= 1'b0;
+      scrub_rows_left <= '0;
+      scrub_next_row <= '0;
+      scrub_done_in <= '0;
+    end else if (ctl_store_scrub_start) begin
+      scrub_ctx <= ctl_store_scrub_ctx;
+      scrub_rows_left <= ctl_store_scrub_hits;
+      scrub_next_row <= '0;
+      scrub_done_in <= (ctl_store_scrub_hits == '0) ? DONE_COUNT_W'(1) :
+          DONE_COUNT_W'(ctl_store_scrub_hits) + DONE_COUNT_W'(SCRUB_TAIL_CYCLES);
+    end else begin
+      if (scrub_rows_left != '0) begin
+        scrub_rows_left <= scrub_rows_left - 1'b1;
+        scrub_next_row  <= scrub_next_row + 1'b1;
+      end
+      if (scrub_done_in != '0) begin
+        scrub_done_in <= scrub_done_in - 1'b1;
+      end
+    end
+  end
+
+  // one source per bank and per hit table
+  a_cell_source_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((init_cell_req & (scrub_cell_req | walk_cell_req | fill_cell_req))
+      | (scrub_cell_req & (walk_cell_req | fill_cell_req))
+      | (walk_cell_req & fill_cell_req)) == '0);
+
+  a_row_source_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((scrub_row_req & (walk_row_req | fill_row_req)) | (walk_row_req & fill_row_req)) == '0);
+
+  // init
+  a_init_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_ctl_init_busy == (init_cycles < INIT_COUNT_W'(INIT_CYCLES)));
+
+  // scrub
+  a_scrub_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_store_scrub_start |-> scrub_done_in <= DONE_COUNT_W'(1));
+
+  a_scrub_start_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_store_scrub_start |-> !store_ctl_init_busy);
+
+  a_scrub_row_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_row_en == (scrub_rows_left != '0));
+
+  a_scrub_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_row_en |-> scrub_row_addr == scrub_next_row && scrub_row_ctx == scrub_ctx);
+
+  a_scrub_clear_in_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_cell_en |-> scrub_done_in > DONE_COUNT_W'(1));
+
+  a_scrub_done_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_ctl_scrub_done == (scrub_done_in == DONE_COUNT_W'(1)));
+
+endmodule
+
+module hrl_pend_checker
+  import hrl_pkg::*;
+#(
+    parameter int unsigned NUM_GROUPS = 32,
+    parameter int unsigned GROUP_W    = 32
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  ctl_pend_gate_en,
+    input logic                  ctl_pend_clear_all,
+    input logic                  ingest_pend_set_en,
+    input logic [     HIT_W-1:0] ingest_pend_set_hit,
+    input logic                  walk_pend_clear_en,
+    input logic [     HIT_W-1:0] walk_pend_clear_hit,
+    input logic [NUM_GROUPS-1:0] group_load_s0,
+    input logic [  MAX_HITS-1:0] pend_walk_pending,
+    input logic                  pend_walk_cand_valid,
+    input logic [     HIT_W-1:0] pend_walk_cand
+);
+
+  localparam int unsigned BIT_IDX_W = $clog2(GROUP_W);
+
+  logic [NUM_GROUPS-1:0] expected_load;
+  logic [1:0] settled_cycles;
+
+  function automatic logic [HIT_W:0] highest_pending(input logic [MAX_HITS-1:0] bits);
+    logic [HIT_W:0] result;
+    result = '0;
+    for (int unsigned hit = 0; hit < MAX_HITS; hit++) begin
+      if (bits[hit]) begin
+        result = {1'b1, HIT_W'(hit)};
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      expected_load[group] = ctl_pend_clear_all
+          || (ingest_pend_set_en && (ingest_pend_set_hit >> BIT_IDX_W) == HIT_W'(group))
+          || (walk_pend_clear_en && (walk_pend_clear_hit >> BIT_IDX_W) == HIT_W'(group));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_cycles <= '0;
+    end else if (settled_cycles != 2'd2) begin
+      settled_cycles <= settled_cycles + 1'b1;
+    end
+  end
+
+  // group enables
+  a_group_load_only_on_change :
+  assert property (@(posedge clk) disable iff (!rst_n) group_load_s0 == expected_load);
+
+  a_request_with_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ingest_pend_set_en || walk_pend_clear_en || ctl_pend_clear_all) |-> ctl_pend_gate_en);
+
+  a_set_clear_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ingest_pend_set_en && walk_pend_clear_en));
+
+  // gated flops hold
+  a_gate_off_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_pend_gate_en |=> $stable(
+      pend_walk_pending
+  ) && $stable(
+      pend_walk_cand_valid
+  ) && $stable(
+      pend_walk_cand
+  ));
+
+  // candidate two edges after the register
+  a_cand_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) (settled_cycles == 2'd2 && $past(
+      ctl_pend_gate_en, 1
+  ) && $past(
+      ctl_pend_gate_en, 2
+  )) |-> {pend_walk_cand_valid, pend_walk_cand} == highest_pending(
+      $past(pend_walk_pending, 2)
+  ));
+
+endmodule
+
+module hrl_pend_enc_checker #(
+    parameter int unsigned NUM_GROUPS = 32,
+    parameter int unsigned GROUP_W    = 32,
+    parameter int unsigned BIT_IDX_W  = 5
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [NUM_GROUPS-1:0]              group_changed_s1,
+    input logic [NUM_GROUPS-1:0][BIT_IDX_W:0] level1_s2
+);
+
+  logic reset_seen;
+
+  // clk is the gated clock, which may not run while rst_n is low, so a reset between two
+  // gated edges is remembered here instead of relying on disable iff
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end else begin
+      reset_seen <= 1'b0;
+    end
+  end
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    a_level1_load_on_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !group_changed_s1[group] |=> reset_seen || $stable(
+        level1_s2[group]
+    ));
+  end
+
+endmodule
+
+
+bind hrl_idstore hrl_idstore_checker u_idstore_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .init_cell_req        (init_cell_req),
+    .scrub_cell_req       (scrub_cell_req),
+    .walk_cell_req        (walk_cell_req),
+    .fill_cell_req        (fill_cell_req),
+    .scrub_row_req        (scrub_row_req),
+    .walk_row_req         (walk_row_req),
+    .fill_row_req         (fill_row_req),
+    .store_ctl_init_busy  (store_ctl_init_busy),
+    .ctl_store_scrub_start(ctl_store_scrub_start),
+    .ctl_store_scrub_ctx  (ctl_store_scrub_ctx),
+    .ctl_store_scrub_hits (ctl_store_scrub_hits),
+    .scrub_row_en         (scrub_row_en),
+    .scrub_row_ctx        (scrub_row_ctx),
+    .scrub_row_addr       (scrub_row_addr),
+    .scrub_cell_en        (scrub_cell_en),
+    .store_ctl_scrub_done (store_ctl_scrub_done)
+);
+
+bind hrl_pend hrl_pend_checker #(
+    .NUM_GROUPS(NUM_GROUPS),
+    .GROUP_W   (GROUP_W)
+) u_pend_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctl_pend_gate_en    (ctl_pend_gate_en),
+    .ctl_pend_clear_all  (ctl_pend_clear_all),
+    .ingest_pend_set_en  (ingest_pend_set_en),
+    .ingest_pend_set_hit (ingest_pend_set_hit),
+    .walk_pend_clear_en  (walk_pend_clear_en),
+    .walk_pend_clear_hit (walk_pend_clear_hit),
+    .group_load_s0       (group_load_s0),
+    .pend_walk_pending   (pend_walk_pending),
+    .pend_walk_cand_valid(pend_walk_cand_valid),
+    .pend_walk_cand      (pend_walk_cand)
+);
+
+bind hrl_pend_enc hrl_pend_enc_checker #(
+    .NUM_GROUPS(NUM_GROUPS),
+    .GROUP_W   (GROUP_W),
+    .BIT_IDX_W (BIT_IDX_W)
+) u_pend_enc_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .group_changed_s1(group_changed_s1),
+    .level1_s2       (level1_s2)
+);

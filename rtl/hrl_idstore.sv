@@ -1,0 +1,216 @@
+module hrl_idstore
+  import hrl_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       ingest_store_cell_en,
+    input  logic                       ingest_store_cell_we,
+    input  logic                       ingest_store_cell_ctx,
+    input  logic     [     BANK_W-1:0] ingest_store_cell_bank,
+    input  logic     [CELL_ADDR_W-1:0] ingest_store_cell_addr,
+    input  cell_t                      ingest_store_cell_wdata,
+    input  logic                       ingest_store_row_en,
+    input  logic                       ingest_store_row_ctx,
+    input  logic     [      HIT_W-1:0] ingest_store_row_addr,
+    input  hit_row_t                   ingest_store_row_wdata,
+    input  logic                       walk_store_cell_ctx,
+    input  logic     [  NUM_BANKS-1:0] walk_store_cell_en,
+    input  logic     [  NUM_BANKS-1:0] walk_store_cell_we,
+    input  logic     [CELL_ADDR_W-1:0] walk_store_cell_addr   [NUM_BANKS],
+    input  logic                       walk_store_row_en,
+    input  logic                       walk_store_row_ctx,
+    input  logic     [      HIT_W-1:0] walk_store_row_addr,
+    output cell_t                      store_cell_rdata       [  NUM_CTX][NUM_BANKS],
+    output hit_row_t                   store_walk_row_rdata,
+    input  logic                       ctl_store_scrub_start,
+    input  logic                       ctl_store_scrub_ctx,
+    input  logic     [HIT_COUNT_W-1:0] ctl_store_scrub_hits,
+    output logic                       store_ctl_scrub_done,
+    output logic                       store_ctl_init_busy
+);
+
+  typedef struct packed {
+    logic                   en;
+    logic                   we;
+    logic [CELL_ADDR_W-1:0] addr;
+    cell_t                  wdata;
+  } cell_req_t;
+
+  typedef struct packed {
+    logic             en;
+    logic             we;
+    logic [HIT_W-1:0] addr;
+    hit_row_t         wdata;
+  } row_req_t;
+
+  logic init_busy_s1;
+  logic [CELL_ADDR_W-1:0] init_addr_s1;
+
+  logic scrub_row_en;
+  logic scrub_row_ctx;
+  logic [HIT_W-1:0] scrub_row_addr;
+  logic scrub_cell_en;
+  logic scrub_cell_ctx;
+  logic [BANK_W-1:0] scrub_cell_bank;
+  logic [CELL_ADDR_W-1:0] scrub_cell_addr;
+  logic [CH_W-1:0] scrub_row_channel;
+  logic [BIN_W-1:0] scrub_row_bin;
+  logic scrub_row_collision;
+
+  logic [NUM_CTX-1:0][NUM_BANKS-1:0] init_cell_req;
+  logic [NUM_CTX-1:0][NUM_BANKS-1:0] scrub_cell_req;
+  logic [NUM_CTX-1:0][NUM_BANKS-1:0] walk_cell_req;
+  logic [NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req;
+  logic [NUM_CTX-1:0] scrub_row_req;
+  logic [NUM_CTX-1:0] walk_row_req;
+  logic [NUM_CTX-1:0] fill_row_req;
+
+  hit_row_t row_rdata[NUM_CTX];
+  logic walk_row_ctx_s1;
+
+  // init after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_s1 <= 1'b1;
+    end else if (init_busy_s1 && (init_addr_s1 == CELL_ADDR_W'(INIT_CYCLES - 1))) begin
+      init_busy_s1 <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_addr_s1 <= '0;
+    end else if (init_busy_s1) begin
+      init_addr_s1 <= init_addr_s1 + 1'b1;
+    end
+  end
+
+  assign store_ctl_init_busy = init_busy_s1;
+
+  // scrub of an aborted frame
+  hrl_idstore_scrub u_scrub (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctl_store_scrub_start    (ctl_store_scrub_start),
+      .ctl_store_scrub_ctx      (ctl_store_scrub_ctx),
+      .ctl_store_scrub_hits     (ctl_store_scrub_hits),
+      .store_scrub_row_channel  (scrub_row_channel),
+      .store_scrub_row_bin      (scrub_row_bin),
+      .store_scrub_row_collision(scrub_row_collision),
+      .scrub_store_row_en       (scrub_row_en),
+      .scrub_store_row_ctx      (scrub_row_ctx),
+      .scrub_store_row_addr     (scrub_row_addr),
+      .scrub_store_cell_en      (scrub_cell_en),
+      .scrub_store_cell_ctx     (scrub_cell_ctx),
+      .scrub_store_cell_bank    (scrub_cell_bank),
+      .scrub_store_cell_addr    (scrub_cell_addr),
+      .store_ctl_scrub_done     (store_ctl_scrub_done)
+  );
+
+  assign scrub_row_channel = row_rdata[scrub_row_ctx].channel;
+  assign scrub_row_bin = row_rdata[scrub_row_ctx].bin;
+  assign scrub_row_collision = row_rdata[scrub_row_ctx].collision;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+
+    // cell banks, init before scrub before walk before fill
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      cell_req_t cell_req;
+      cell_t cell_rdata;
+
+      assign init_cell_req[ctx][bank] = init_busy_s1;
+      assign scrub_cell_req[ctx][bank] = scrub_cell_en && (scrub_cell_ctx == 1'(ctx))
+          && (scrub_cell_bank == BANK_W'(bank));
+      assign walk_cell_req[ctx][bank] = walk_store_cell_en[bank]
+          && (walk_store_cell_ctx == 1'(ctx));
+      assign fill_cell_req[ctx][bank] = ingest_store_cell_en && (ingest_store_cell_ctx == 1'(ctx))
+          && (ingest_store_cell_bank == BANK_W'(bank));
+
+      always_comb begin
+        cell_req = '0;
+        if (init_cell_req[ctx][bank]) begin
+          cell_req.en   = 1'b1;
+          cell_req.we   = 1'b1;
+          cell_req.addr = init_addr_s1;
+        end else if (scrub_cell_req[ctx][bank]) begin
+          cell_req.en   = 1'b1;
+          cell_req.we   = 1'b1;
+          cell_req.addr = scrub_cell_addr;
+        end else if (walk_cell_req[ctx][bank]) begin
+          cell_req.en   = 1'b1;
+          cell_req.we   = walk_store_cell_we[bank];
+          cell_req.addr = walk_store_cell_addr[bank];
+        end else if (fill_cell_req[ctx][bank]) begin
+          cell_req.en = 1'b1;
+          cell_req.we = ingest_store_cell_we;
+          cell_req.addr = ingest_store_cell_addr;
+          cell_req.wdata = ingest_store_cell_wdata;
+        end
+      end
+
+      hrl_ram_sp #(
+          .DEPTH(CELL_DEPTH),
+          .WIDTH($bits(cell_t))
+      ) u_bank (
+          .clk  (clk),
+          .en   (cell_req.en),
+          .we   (cell_req.we),
+          .addr (cell_req.addr),
+          .wdata(cell_req.wdata),
+          .rdata(cell_rdata)
+      );
+
+      assign store_cell_rdata[ctx][bank] = cell_rdata;
+    end
+
+    // hit table, scrub before walk before fill
+    row_req_t row_req;
+    hit_row_t table_rdata;
+
+    assign scrub_row_req[ctx] = scrub_row_en && (scrub_row_ctx == 1'(ctx));
+    assign walk_row_req[ctx]  = walk_store_row_en && (walk_store_row_ctx == 1'(ctx));
+    assign fill_row_req[ctx]  = ingest_store_row_en && (ingest_store_row_ctx == 1'(ctx));
+
+    always_comb begin
+      row_req = '0;
+      if (scrub_row_req[ctx]) begin
+        row_req.en   = 1'b1;
+        row_req.addr = scrub_row_addr;
+      end else if (walk_row_req[ctx]) begin
+        row_req.en   = 1'b1;
+        row_req.addr = walk_store_row_addr;
+      end else if (fill_row_req[ctx]) begin
+        row_req.en = 1'b1;
+        row_req.we = 1'b1;
+        row_req.addr = ingest_store_row_addr;
+        row_req.wdata = ingest_store_row_wdata;
+      end
+    end
+
+    hrl_ram_sp #(
+        .DEPTH(MAX_HITS),
+        .WIDTH($bits(hit_row_t))
+    ) u_hit_table (
+        .clk  (clk),
+        .en   (row_req.en),
+        .we   (row_req.we),
+        .addr (row_req.addr),
+        .wdata(row_req.wdata),
+        .rdata(table_rdata)
+    );
+
+    assign row_rdata[ctx] = table_rdata;
+  end
+
+  // walk read data follows the context of the last walk read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_row_ctx_s1 <= 1'b0;
+    end else if (walk_store_row_en) begin
+      walk_row_ctx_s1 <= walk_store_row_ctx;
+    end
+  end
+
+  assign store_walk_row_rdata = row_rdata[walk_row_ctx_s1];
+
+endmodule
