@@ -1,0 +1,157 @@
+module hrl_ingest
+  import hrl_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_F
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [AXIS_IN_W-1:0] s_axis_tdata,
+    input  logic                 s_axis_tvalid,
+    output logic                 s_axis_tready,
+    input  logic                 s_axis_tlast,
+
+    input  logic          ctl_ingest_enable,
+    input  ctrl_cfg_t     ctl_ingest_cfg,
+    input  logic          ctl_ingest_slot_free,
+    output logic          ingest_ctl_frame_start,
+    output logic          ingest_ctl_frame_in,
+    output logic          ingest_ctl_fill_req,
+    input  logic          ctl_ingest_fill_grant,
+    output logic          ingest_ctl_fill_done,
+    output fill_summary_t ingest_ctl_fill_summary,
+
+    output logic                    ingest_store_cell_en,
+    output logic                    ingest_store_cell_we,
+    output logic                    ingest_store_cell_ctx,
+    output logic  [     BANK_W-1:0] ingest_store_cell_bank,
+    output logic  [CELL_ADDR_W-1:0] ingest_store_cell_addr,
+    output cell_t                   ingest_store_cell_wdata,
+
+    output logic                 ingest_store_row_en,
+    output logic                 ingest_store_row_ctx,
+    output logic     [HIT_W-1:0] ingest_store_row_addr,
+    output hit_row_t             ingest_store_row_wdata,
+
+    output logic                     ingest_hitbuf_ptr_en,
+    output logic                     ingest_hitbuf_ptr_ctx,
+    output logic         [HIT_W-1:0] ingest_hitbuf_ptr_addr,
+    output payload_ptr_t             ingest_hitbuf_ptr_wdata,
+
+    output logic                   ingest_hitbuf_word_en,
+    output logic [     SLOT_W-1:0] ingest_hitbuf_word_slot,
+    output logic [SLOT_ADDR_W-1:0] ingest_hitbuf_word_addr,
+    output logic [  AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+
+    output logic [NUM_CTX-1:0] ingest_pend_set_en,
+    output logic [  HIT_W-1:0] ingest_pend_set_hit,
+
+    input cell_t store_cell_rdata[NUM_CTX][NUM_BANKS]
+);
+
+  localparam int unsigned QueueCountW = $clog2(COMMIT_QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    logic             hit;
+    logic [HIT_W-1:0] number;
+    hit_row_t         row;
+    payload_ptr_t     ptr;
+    logic             frame_end;
+    fill_summary_t    summary;
+  } commit_entry_t;
+
+  localparam int unsigned QueueEntryW = $bits(commit_entry_t);
+
+  commit_entry_t                   queue_push_entry;
+  commit_entry_t                   queue_head_entry;
+  logic          [QueueEntryW-1:0] queue_push_data;
+  logic          [QueueEntryW-1:0] queue_head_data;
+  logic                            queue_push;
+  logic                            queue_pop;
+  logic                            queue_head_valid;
+  logic          [QueueCountW-1:0] queue_count;
+
+  hrl_ingest_parse #(
+      .BUILD(BUILD),
+      .QUEUE_COUNT_W(QueueCountW)
+  ) u_parse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast(s_axis_tlast),
+      .ctl_ingest_enable(ctl_ingest_enable),
+      .ctl_ingest_cfg(ctl_ingest_cfg),
+      .ctl_ingest_slot_free(ctl_ingest_slot_free),
+      .ingest_ctl_frame_start(ingest_ctl_frame_start),
+      .ingest_ctl_frame_in(ingest_ctl_frame_in),
+      .ingest_hitbuf_word_en(ingest_hitbuf_word_en),
+      .ingest_hitbuf_word_slot(ingest_hitbuf_word_slot),
+      .ingest_hitbuf_word_addr(ingest_hitbuf_word_addr),
+      .ingest_hitbuf_word_wdata(ingest_hitbuf_word_wdata),
+      .queue_parse_count(queue_count),
+      .parse_queue_push(queue_push),
+      .parse_queue_hit(queue_push_entry.hit),
+      .parse_queue_number(queue_push_entry.number),
+      .parse_queue_row(queue_push_entry.row),
+      .parse_queue_ptr(queue_push_entry.ptr),
+      .parse_queue_frame_end(queue_push_entry.frame_end),
+      .parse_queue_summary(queue_push_entry.summary)
+  );
+
+  assign queue_push_data  = queue_push_entry;
+  assign queue_head_entry = commit_entry_t'(queue_head_data);
+
+  hrl_ingest_queue #(
+      .WIDTH  (QueueEntryW),
+      .DEPTH  (COMMIT_QUEUE_DEPTH),
+      .COUNT_W(QueueCountW)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_en(queue_push),
+      .push_data(queue_push_data),
+      .pop_en(queue_pop),
+      .head_valid(queue_head_valid),
+      .head_data(queue_head_data),
+      .count(queue_count)
+  );
+
+  hrl_ingest_commit #(
+      .BUILD(BUILD)
+  ) u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_commit_valid(queue_head_valid),
+      .queue_commit_hit(queue_head_entry.hit),
+      .queue_commit_number(queue_head_entry.number),
+      .queue_commit_row(queue_head_entry.row),
+      .queue_commit_ptr(queue_head_entry.ptr),
+      .queue_commit_frame_end(queue_head_entry.frame_end),
+      .queue_commit_summary(queue_head_entry.summary),
+      .commit_queue_pop(queue_pop),
+      .ingest_ctl_fill_req(ingest_ctl_fill_req),
+      .ctl_ingest_fill_grant(ctl_ingest_fill_grant),
+      .ingest_ctl_fill_done(ingest_ctl_fill_done),
+      .ingest_ctl_fill_summary(ingest_ctl_fill_summary),
+      .ingest_store_cell_en(ingest_store_cell_en),
+      .ingest_store_cell_we(ingest_store_cell_we),
+      .ingest_store_cell_ctx(ingest_store_cell_ctx),
+      .ingest_store_cell_bank(ingest_store_cell_bank),
+      .ingest_store_cell_addr(ingest_store_cell_addr),
+      .ingest_store_cell_wdata(ingest_store_cell_wdata),
+      .ingest_store_row_en(ingest_store_row_en),
+      .ingest_store_row_ctx(ingest_store_row_ctx),
+      .ingest_store_row_addr(ingest_store_row_addr),
+      .ingest_store_row_wdata(ingest_store_row_wdata),
+      .ingest_hitbuf_ptr_en(ingest_hitbuf_ptr_en),
+      .ingest_hitbuf_ptr_ctx(ingest_hitbuf_ptr_ctx),
+      .ingest_hitbuf_ptr_addr(ingest_hitbuf_ptr_addr),
+      .ingest_hitbuf_ptr_wdata(ingest_hitbuf_ptr_wdata),
+      .ingest_pend_set_en(ingest_pend_set_en),
+      .ingest_pend_set_hit(ingest_pend_set_hit),
+      .store_cell_rdata(store_cell_rdata)
+  );
+
+endmodule
