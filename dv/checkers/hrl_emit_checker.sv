@@ -1,0 +1,327 @@
+// the |=> and $past checks sample the disable iff reset on the clock, which lint then reports
+// against the asynchronous reset flops of the design
+/* verilator lint_off SYNCASYNCNET */
+module hrl_emit_checker
+  import hrl_pkg::*;
+  import hrl_emit_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_F,
+    parameter int unsigned OUT_W = AXIS_OUT_F_W
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        walk_emit_frame_start,
+    input logic                                        walk_emit_frame_ebuf,
+    input logic                                        walk_emit_hit_valid,
+    input logic                                        walk_emit_hit_entry,
+    input logic                                        walk_emit_hit_second,
+    input logic                                        walk_emit_hit_end_first,
+    input logic                                        walk_emit_hit_second_follows,
+    input logic                                        walk_emit_hit_end_cluster,
+    input logic                                        walk_emit_frame_end,
+    input logic [           OUT_W-1:0]                 m_axis_tdata,
+    input logic                                        m_axis_tvalid,
+    input logic                                        m_axis_tready,
+    input logic                                        m_axis_tlast,
+    input logic                                        emit_ctl_frame_done,
+    input logic                                        emit_ctl_cluster_sent,
+    input logic                                        stack_idstack_we,
+    input logic                                        stack_idstack_ebuf,
+    input logic [    STACK_ADDR_W-1:0]                 stack_idstack_addr,
+    input logic                                        read_idstack_req,
+    input logic                                        read_idstack_ebuf,
+    input logic [    STACK_ADDR_W-1:0]                 read_idstack_addr,
+    input logic                                        idstack_read_grant,
+    input logic                                        stack_record_we,
+    input logic                                        stack_record_ebuf,
+    input logic [           HIT_W-1:0]                 stack_record_addr,
+    input logic                                        read_record_req,
+    input logic                                        read_record_ebuf,
+    input logic [           HIT_W-1:0]                 read_record_addr,
+    input logic                                        record_read_grant,
+    input logic                                        item_push,
+    input logic                                        item_pop,
+    input logic                                        item_full,
+    input logic                                        item_empty,
+    input logic                                        record_push,
+    input logic                                        record_pop,
+    input logic                                        record_full,
+    input logic                                        record_empty,
+    input logic                                        side_push,
+    input logic                                        side_pop,
+    input logic                                        side_full,
+    input logic                                        side_empty,
+    input logic                                        skid_push,
+    input logic                                        skid_pop,
+    input logic                                        skid_full,
+    input logic                                        skid_empty,
+    input logic                                        div_in_valid,
+    input logic [                 1:0][DIVIDEND_W-1:0] div_in_dividend,
+    input logic [CLUSTER_CHARGE_W-1:0]                 div_in_divisor,
+    input logic                                        div_out_valid,
+    input logic [                 1:0][QUOTIENT_W-1:0] div_out_quotient
+);
+
+  localparam int unsigned GAP_W = 3;
+
+  logic [   NUM_EBUF-1:0][STACK_DEPTH-1:0] idstack_written;
+  logic [   NUM_EBUF-1:0][   MAX_HITS-1:0] record_written;
+  logic [FRAME_TAG_W-1:0]                  frames_ended;
+  logic                                    frame_open;
+  logic [FRAME_TAG_W-1:0]                  frames_started;
+  logic [      GAP_W-1:0]                  hit_gap;
+  logic                                    idstack_read;
+  logic                                    cluster_open;
+  logic                                    first_open;
+  logic                                    second_expected;
+  logic                                    record_read;
+
+  assign frame_open   = (frames_started != frames_ended) || walk_emit_frame_start;
+  assign idstack_read = read_idstack_req && idstack_read_grant;
+  assign record_read  = read_record_req && record_read_grant;
+
+  // shadow of the written entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idstack_written <= '0;
+      record_written  <= '0;
+    end else begin
+      if (walk_emit_frame_start) begin
+        idstack_written[walk_emit_frame_ebuf] <= '0;
+        record_written[walk_emit_frame_ebuf]  <= '0;
+      end
+      if (stack_idstack_we) begin
+        idstack_written[stack_idstack_ebuf][stack_idstack_addr] <= 1'b1;
+      end
+      if (stack_record_we) begin
+        record_written[stack_record_ebuf][stack_record_addr] <= 1'b1;
+      end
+    end
+  end
+
+  // walk event spacing and frame order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_ended   <= '0;
+      frames_started <= '0;
+      hit_gap        <= '1;
+    end else begin
+      if (walk_emit_frame_start) begin
+        frames_started <= frames_started + 1'b1;
+      end
+      if (walk_emit_hit_valid) begin
+        hit_gap <= '0;
+      end else if (hit_gap != '1) begin
+        hit_gap <= hit_gap + 1'b1;
+      end
+      if (walk_emit_frame_end) begin
+        frames_ended <= frames_ended + 1'b1;
+      end
+    end
+  end
+
+  // cluster marks of the visited hits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cluster_open    <= 1'b0;
+      first_open      <= 1'b0;
+      second_expected <= 1'b0;
+    end else if (walk_emit_hit_valid) begin
+      cluster_open <= !walk_emit_hit_end_cluster;
+      if (walk_emit_hit_entry) begin
+        first_open <= !walk_emit_hit_end_first;
+      end else if (walk_emit_hit_end_first) begin
+        first_open <= 1'b0;
+      end
+      if (walk_emit_hit_end_first) begin
+        second_expected <= walk_emit_hit_second_follows;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_hit_valid |-> walk_emit_hit_entry == !cluster_open)
+  else $error("emit: entry mark does not match the open cluster");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_hit_valid && !walk_emit_hit_entry |-> walk_emit_hit_second
+                                                    == (!first_open && second_expected))
+  else $error("emit: hit on the wrong side");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_hit_valid && walk_emit_hit_entry |-> !walk_emit_hit_second)
+  else $error("emit: entry on the second side");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_hit_valid && walk_emit_hit_end_cluster && !walk_emit_hit_second
+      |-> walk_emit_hit_end_first && !walk_emit_hit_second_follows)
+  else $error("emit: cluster ends on its first side while a second side is announced");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_frame_end |-> walk_emit_hit_valid ? walk_emit_hit_end_cluster : !cluster_open)
+  else $error("emit: frame ends inside a cluster");
+
+  // walk partner
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_hit_valid |-> hit_gap >= GAP_W'(WALK_SLOT_CYCLES - 1))
+  else $error("emit: hit events closer than one walk slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_hit_valid || walk_emit_frame_end |-> frame_open)
+  else $error("emit: hit or frame end outside a frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_frame_start |-> walk_emit_frame_ebuf == frames_started[0])
+  else $error("emit: frame started on the wrong emission buffer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_emit_frame_start |-> FRAME_TAG_W'(frames_started - frames_ended) < FRAME_TAG_W'(2))
+  else $error("emit: frame started on a buffer still being walked");
+
+  // output handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ))
+  else $error("emit: beat changed or withdrawn before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) emit_ctl_frame_done == $past(
+      m_axis_tvalid && m_axis_tready && m_axis_tlast
+  ))
+  else $error("emit: frame_done does not follow the last beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) emit_ctl_cluster_sent |-> $past(
+      m_axis_tvalid && m_axis_tready && !m_axis_tlast
+  ))
+  else $error("emit: cluster_sent without a taken beat");
+
+  // reads only of written entries
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idstack_read |-> idstack_written[read_idstack_ebuf][read_idstack_addr])
+  else $error("emit: id stack read before it was written");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_read |-> record_written[read_record_ebuf][read_record_addr])
+  else $error("emit: record read before it was written");
+
+  if (BUILD == BUILD_S) begin : g_no_idstack
+    assert property (@(posedge clk) disable iff (!rst_n) !idstack_read && !stack_idstack_we)
+    else $error("emit: id stack access in S");
+  end
+
+  // fifos
+  assert property (@(posedge clk) disable iff (!rst_n) item_push |-> !item_full)
+  else $error("emit: item fifo overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) item_pop |-> !item_empty)
+  else $error("emit: item fifo underflow");
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> !record_full)
+  else $error("emit: record fifo overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) record_pop |-> !record_empty)
+  else $error("emit: record fifo underflow");
+  assert property (@(posedge clk) disable iff (!rst_n) side_push |-> !side_full)
+  else $error("emit: divider side fifo overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) side_pop |-> !side_empty)
+  else $error("emit: divider side fifo underflow");
+  assert property (@(posedge clk) disable iff (!rst_n) skid_push |-> !skid_full)
+  else $error("emit: output skid overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) skid_pop |-> !skid_empty)
+  else $error("emit: output skid underflow");
+
+  // divider, against exact division of the operands it was given
+  logic [QUOTIENT_W-1:0]                      div_expect_valid;
+  logic [QUOTIENT_W-1:0][1:0][DIVIDEND_W-1:0] div_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_expect_valid <= '0;
+    end else begin
+      div_expect_valid <= {div_expect_valid[QUOTIENT_W-2:0], div_in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stage = QUOTIENT_W - 1; stage > 0; stage--) begin
+      div_expect[stage] <= div_expect[stage-1];
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      div_expect[0][lane] <= (div_in_divisor == '0) ? '0
+                           : div_in_dividend[lane] / DIVIDEND_W'(div_in_divisor);
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+      div_in_valid |-> div_in_divisor != '0
+                       && (div_in_dividend[lane] >> QUOTIENT_W) < DIVIDEND_W'(div_in_divisor))
+    else $error("emit: divider operands out of range");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      div_out_valid |-> DIVIDEND_W'(div_out_quotient[lane]) == div_expect[QUOTIENT_W-1][lane])
+    else $error("emit: divider quotient wrong");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    div_out_valid == div_expect_valid[QUOTIENT_W-1])
+  else $error("emit: divider latency wrong");
+
+endmodule
+
+bind hrl_emit hrl_emit_checker #(
+    .BUILD(BUILD),
+    .OUT_W(OUT_W)
+) u_emit_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .walk_emit_frame_start(walk_emit_frame_start),
+    .walk_emit_frame_ebuf(walk_emit_frame.ebuf),
+    .walk_emit_hit_valid(walk_emit_hit_valid),
+    .walk_emit_hit_entry(walk_emit_hit.entry),
+    .walk_emit_hit_second(walk_emit_hit.side == SIDE_SECOND),
+    .walk_emit_hit_end_first(walk_emit_hit.end_first),
+    .walk_emit_hit_second_follows(walk_emit_hit.second_follows),
+    .walk_emit_hit_end_cluster(walk_emit_hit.end_cluster),
+    .walk_emit_frame_end(walk_emit_frame_end),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast(m_axis_tlast),
+    .emit_ctl_frame_done(emit_ctl_frame_done),
+    .emit_ctl_cluster_sent(emit_ctl_cluster_sent),
+    .stack_idstack_we(stack_idstack_we),
+    .stack_idstack_ebuf(stack_idstack_ebuf),
+    .stack_idstack_addr(stack_idstack_addr),
+    .read_idstack_req(read_idstack_req),
+    .read_idstack_ebuf(read_idstack_ebuf),
+    .read_idstack_addr(read_idstack_addr),
+    .idstack_read_grant(idstack_read_grant),
+    .stack_record_we(stack_record_we),
+    .stack_record_ebuf(stack_record_ebuf),
+    .stack_record_addr(stack_record_addr),
+    .read_record_req(read_record_req),
+    .read_record_ebuf(read_record_ebuf),
+    .read_record_addr(read_record_addr),
+    .record_read_grant(record_read_grant),
+    .item_push(u_read.item_push),
+    .item_pop(u_read.item_pop),
+    .item_full(u_read.item_full),
+    .item_empty(u_read.item_empty),
+    .record_push(u_read.prefetch_pending_s1),
+    .record_pop(u_read.record_pop),
+    .record_full(u_read.record_full),
+    .record_empty(u_read.record_empty),
+    .side_push(u_stack.finish_s3),
+    .side_pop(u_stack.div_valid),
+    .side_full(u_stack.side_full),
+    .side_empty(u_stack.side_empty),
+    .skid_push(u_axis.skid_push),
+    .skid_pop(u_axis.skid_pop),
+    .skid_full(u_axis.skid_full),
+    .skid_empty(u_axis.skid_empty),
+    .div_in_valid(u_stack.finish_s3),
+    .div_in_dividend(u_stack.div_dividend_s3),
+    .div_in_divisor(u_stack.div_divisor_s3),
+    .div_out_valid(u_stack.div_valid),
+    .div_out_quotient(u_stack.div_quotient)
+);
