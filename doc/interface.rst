@@ -601,7 +601,8 @@ reset.
      - DRAIN_MAX
      - RW
      - 0
-     - largest drain since reset or since the last write, which clears it
+     - largest drain since reset or since the last write. Any write clears
+       the whole register, whatever pstrb
 
 STATUS bits:
 
@@ -886,8 +887,10 @@ ctl to store and pend
    * - ctl_pend_gate_en
      - [NUM_CTX-1:0]
      - clock gate enable of a context, high while the context holds a frame
-       and in the cycle its fill is granted. Combinational from ctl's state
-       and the grant
+       and in the cycle its fill is granted. It is also high while the logic
+       is in reset and in the first cycle after, so that the gated flops see
+       a clock edge in reset even when the reset has no falling edge in
+       simulation. Combinational from ctl's state and the grant
 
 ctl, walk and emit
 ^^^^^^^^^^^^^^^^^^

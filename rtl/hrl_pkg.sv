@@ -1,5 +1,10 @@
 package hrl_pkg;
 
+  // some sizes are used only by the bound checkers and one build
+  /* verilator lint_off UNUSEDPARAM */
+  // the field name abort is kept from the frame record definition
+  /* verilator lint_off SYMRSVDWORD */
+
   // builds
   typedef enum logic {
     BUILD_F = 1'b0,
@@ -227,7 +232,8 @@ package hrl_pkg;
   localparam logic [7:0] ID_BUILD_S = 8'h53;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
-  // cell bank and address of a cell
+  // cell bank and address of a cell; each uses part of its arguments
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] cell_bank(input logic [CH_W-1:0] channel,
                                                   input logic [BIN_W-1:0] bin);
     return {channel[0], bin[1:0]};
@@ -237,5 +243,9 @@ package hrl_pkg;
                                                        input logic [BIN_W-1:0] bin);
     return {channel[CH_W-1:1], bin[BIN_W-1:2]};
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on SYMRSVDWORD */
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

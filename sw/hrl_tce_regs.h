@@ -1,0 +1,68 @@
+#ifndef HRL_TCE_REGS_H
+#define HRL_TCE_REGS_H
+
+#include <stdint.h>
+
+/* register byte offsets */
+#define HRL_TCE_ID_OFFSET             0x000u
+#define HRL_TCE_VERSION_OFFSET        0x004u
+#define HRL_TCE_CTRL_OFFSET           0x008u
+#define HRL_TCE_STATUS_OFFSET         0x00Cu
+#define HRL_TCE_FRAMES_IN_OFFSET      0x010u
+#define HRL_TCE_FRAMES_OUT_OFFSET     0x014u
+#define HRL_TCE_HITS_ACCEPTED_OFFSET  0x018u
+#define HRL_TCE_HITS_DROPPED_OFFSET   0x01Cu
+#define HRL_TCE_COLLISIONS_OFFSET     0x020u
+#define HRL_TCE_CLUSTERS_OFFSET       0x024u
+#define HRL_TCE_OVERFLOWS_OFFSET      0x028u
+#define HRL_TCE_ABORTS_OFFSET         0x02Cu
+#define HRL_TCE_DRAIN_LAST_OFFSET     0x030u
+#define HRL_TCE_DRAIN_MAX_OFFSET      0x034u
+
+/* reset values */
+#define HRL_TCE_ID_RESET_F            0x48524C46u
+#define HRL_TCE_ID_RESET_S            0x48524C53u
+#define HRL_TCE_VERSION_RESET         0x00010000u
+#define HRL_TCE_CTRL_RESET            0x00000000u
+#define HRL_TCE_STATUS_RESET          0x00000001u
+#define HRL_TCE_COUNTER_RESET         0x00000000u
+#define HRL_TCE_DRAIN_RESET           0x00000000u
+
+/* ID */
+#define HRL_TCE_ID_BUILD_SHIFT        0u
+#define HRL_TCE_ID_BUILD_MASK         0x000000FFu
+#define HRL_TCE_ID_BUILD_F            0x46u
+#define HRL_TCE_ID_BUILD_S            0x53u
+
+/* VERSION */
+#define HRL_TCE_VERSION_MINOR_SHIFT   0u
+#define HRL_TCE_VERSION_MINOR_MASK    0x0000FFFFu
+#define HRL_TCE_VERSION_MAJOR_SHIFT   16u
+#define HRL_TCE_VERSION_MAJOR_MASK    0xFFFF0000u
+
+/* CTRL */
+#define HRL_TCE_CTRL_TBIN_SHIFT_SHIFT 0u
+#define HRL_TCE_CTRL_TBIN_SHIFT_MASK  0x0000000Fu
+#define HRL_TCE_CTRL_OVF_POLICY_SHIFT 8u
+#define HRL_TCE_CTRL_OVF_POLICY_MASK  0x00000100u
+#define HRL_TCE_CTRL_OVF_POLICY_KEEP  0u
+#define HRL_TCE_CTRL_OVF_POLICY_DROP  1u
+
+/* STATUS */
+#define HRL_TCE_STATUS_INIT_BUSY_SHIFT    0u
+#define HRL_TCE_STATUS_INIT_BUSY_MASK     0x00000001u
+#define HRL_TCE_STATUS_CTX_BUSY_SHIFT     1u
+#define HRL_TCE_STATUS_CTX_BUSY_MASK      0x00000006u
+#define HRL_TCE_STATUS_EBUF_BUSY_SHIFT    3u
+#define HRL_TCE_STATUS_EBUF_BUSY_MASK     0x00000018u
+#define HRL_TCE_STATUS_SLOT_BUSY_SHIFT    5u
+#define HRL_TCE_STATUS_SLOT_BUSY_MASK     0x000000E0u
+#define HRL_TCE_STATUS_WALK_ACTIVE_SHIFT  8u
+#define HRL_TCE_STATUS_WALK_ACTIVE_MASK   0x00000100u
+#define HRL_TCE_STATUS_SCRUB_ACTIVE_SHIFT 9u
+#define HRL_TCE_STATUS_SCRUB_ACTIVE_MASK  0x00000200u
+
+/* register access on a mapped base address */
+#define HRL_TCE_REG(base, offset) (*(volatile uint32_t *)((uintptr_t)(base) + (offset)))
+
+#endif
