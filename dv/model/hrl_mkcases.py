@@ -1,0 +1,63 @@
+"""Write the stimulus and expected output of named top-level test cases."""
+
+import argparse
+import importlib.util
+import sys
+from pathlib import Path
+
+MODEL_DIR = Path(__file__).resolve().parent
+CASES_FILE = MODEL_DIR.parent / "tests" / "cases" / "hrl_cases.py"
+
+sys.path.insert(0, str(MODEL_DIR))
+
+import hrl_model  # noqa: E402
+
+
+def load_cases():
+    spec = importlib.util.spec_from_file_location("hrl_cases", CASES_FILE)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def write_case(name, function, build, out_dir):
+    stim = function(build)
+    epochs = hrl_model.run_model(stim.items, build)
+    folder = out_dir / name
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "stim.txt").write_text(hrl_model.format_stimulus(stim.items))
+    (folder / "expected.txt").write_text(hrl_model.format_expected(epochs, build))
+    return sum(len(beats) for beats in epochs)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", choices=("F", "S"), required=True)
+    parser.add_argument("--out", type=Path, default=None)
+    parser.add_argument("--list", action="store_true",
+                        help="print the case names and stop")
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+
+    cases = load_cases()
+    if args.list:
+        for name in cases.CASES:
+            suffix = " long" if name in cases.LONG_CASES else ""
+            print(f"{name}{suffix}")
+        return 0
+
+    if args.out is None:
+        parser.error("--out is required unless --list is given")
+    names = args.names or list(cases.CASES)
+    unknown = [name for name in names if name not in cases.CASES]
+    if unknown:
+        parser.error(f"unknown case: {' '.join(unknown)}")
+
+    for name in names:
+        beats = write_case(name, cases.CASES[name], args.build, args.out)
+        print(f"{name}: {beats} expected beats")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
