@@ -1,0 +1,178 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+BUILDS := F S
+BUILD_DIR := build
+CASE_ROOT := $(BUILD_DIR)/cases
+SIM_ROOT := $(BUILD_DIR)/sim
+RESULT_ROOT := $(BUILD_DIR)/results
+ELAB_ROOT := $(BUILD_DIR)/elab
+LINT_ROOT := $(BUILD_DIR)/lint
+
+JOBS ?= $(shell nproc)
+SEED ?= 0
+CASE_TIMEOUT ?= 3600
+KNOWN_FAILURES := dv/tests/known_failures.txt
+
+# keep python caches out of the source tree
+export PYTHONDONTWRITEBYTECODE := 1
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+filelist = rtl/hrl_$(shell echo $(1) | tr FS fs).f
+
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/checkers/*.sv)
+
+# hrl_hitbuf is not part of build S, so its checker has nothing to bind to
+CHECKERS_F := $(wildcard dv/checkers/*.sv)
+CHECKERS_S := $(filter-out %/hrl_hitbuf_checker.sv,$(CHECKERS_F))
+MODEL_SOURCES := $(wildcard dv/model/*.py dv/tests/cases/*.py)
+
+# SYMRSVDWORD: the frame record field `abort` only clashes with a C++ name, which Verilator renames.
+VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique -Wno-SYMRSVDWORD \
+	-j $(JOBS) --top-module hrl_tb -o Vhrl_tb
+
+LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+LIBERTY_FILES = $(LIBERTY_DIR)/fakeram7_2048x39.lib $(LIBERTY_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+
+.PHONY: all lint test elab tools cases sims runs labels pytest coverage summary clean \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS)) \
+	$(addprefix run-,$(BUILDS))
+
+all: lint test elab
+
+tools:
+	@for tool in $(VERILATOR) verilator_coverage $(SLANG) $(YOSYS) $(PYTHON) timeout cksum; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# lint
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: tools
+	@mkdir -p $(LINT_ROOT)
+	$(VERILATOR) --lint-only -Wall -f $(call filelist,$*) --top-module hrl_top \
+	  2>&1 | tee $(LINT_ROOT)/verilator_$*.log
+	$(SLANG) -f $(call filelist,$*) --top hrl_top -Werror 2>&1 | tee $(LINT_ROOT)/slang_$*.log
+
+# simulation
+test: tools
+	@rm -rf $(RESULT_ROOT)
+	$(MAKE) --no-print-directory cases sims
+	$(MAKE) --no-print-directory -j$(JOBS) runs
+	$(MAKE) --no-print-directory -j$(JOBS) labels
+	$(MAKE) --no-print-directory pytest
+	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory summary
+
+cases: $(addprefix cases-,$(BUILDS))
+
+$(addprefix cases-,$(BUILDS)): cases-%:
+	@rm -rf $(CASE_ROOT)/$*
+	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(CASE_ROOT)/$*
+
+sims: $(foreach build,$(BUILDS),$(SIM_ROOT)/$(build)/Vhrl_tb)
+
+$(SIM_ROOT)/%/Vhrl_tb: $(RTL_SOURCES) $(TB_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(@D) -f $(call filelist,$*) \
+	  $(CHECKERS_$*) dv/tb/hrl_tb.sv > $(@D)/build.log 2>&1 \
+	  || { grep -A4 -E '%(Error|Warning)' $(@D)/build.log | head -40; exit 1; }
+
+CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(wildcard $(CASE_ROOT)/*/*/stim.txt))
+LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(wildcard $(CASE_ROOT)/F/*/stim.txt))
+
+runs: $(CASE_RESULTS)
+labels: $(LABEL_RESULTS)
+
+# Each case gets its own seed, input gap and output stall from a hash of its name and SEED, so a
+# rerun is reproducible and the cases together cover several traffic shapes.
+$(RESULT_ROOT)/%.sim:
+	@mkdir -p $(@D)
+	@build=$(firstword $(subst /, ,$*)); case_dir=$(CASE_ROOT)/$*; log=$$case_dir/sim.log; \
+	seed=$$(printf '%s %s' '$*' '$(SEED)' | cksum | cut -d' ' -f1); seed=$$((seed % 1000000 + 1)); \
+	gap=$$((seed % 4 * 10)); stall=$$((seed / 4 % 4 * 20)); burst=$$((seed / 16 % 2 * 3000)); \
+	echo "run $* seed $$seed gap $$gap stall $$stall burst $$burst"; \
+	if timeout $(CASE_TIMEOUT) $(SIM_ROOT)/$$build/Vhrl_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +verilator+coverage+file+$$case_dir/coverage.dat \
+	    +case=$$case_dir +seed=$$seed +gap=$$gap +stall=$$stall +stall_burst=$$burst > $$log 2>&1 \
+	    && grep -q '^PASS ' $$log; then \
+	  echo PASS > $@; \
+	else \
+	  reason=$$(grep -m1 -E '^FAIL |Assertion failed|%Error' $$log | cut -c1-240 || true); \
+	  echo "FAIL $${reason:-no PASS line, see $$log}" > $@; \
+	fi
+
+$(RESULT_ROOT)/%.label: $(RESULT_ROOT)/%.sim
+	@case_dir=$(CASE_ROOT)/$*; log=$$case_dir/label.log; \
+	if $(PYTHON) dv/model/hrl_label_check.py --build F $$case_dir > $$log 2>&1; then \
+	  echo PASS > $@; \
+	else \
+	  echo "FAIL $$(tail -n 1 $$log | cut -c1-240)" > $@; \
+	fi
+
+pytest:
+	@mkdir -p $(RESULT_ROOT)
+	@if $(PYTHON) -m pytest -q -p no:cacheprovider dv/model > $(RESULT_ROOT)/pytest.log 2>&1; then \
+	  echo PASS > $(RESULT_ROOT)/pytest.self; \
+	else \
+	  echo "FAIL $$(tail -n 1 $(RESULT_ROOT)/pytest.log)" > $(RESULT_ROOT)/pytest.self; \
+	fi
+	@tail -n 1 $(RESULT_ROOT)/pytest.log
+
+# cover counts of the top checker, summed over the cases of each build
+coverage:
+	@for build in $(BUILDS); do \
+	  files=$$(ls $(CASE_ROOT)/$$build/*/coverage.dat 2> /dev/null || true); \
+	  [ -n "$$files" ] || continue; \
+	  verilator_coverage --write $(RESULT_ROOT)/coverage_$$build.dat $$files; \
+	  sed -n "s/.*\x01h\x02[^']*u_hrl_top_checker\.\([a-z_0-9]*\)' \([0-9]*\)$$/\1 \2/p" \
+	    $(RESULT_ROOT)/coverage_$$build.dat | sort | while read -r name count; do \
+	    printf 'cover %s %-28s %s\n' $$build $$name $$count; \
+	  done; \
+	done
+
+# A failure named in the known-failure list (build/case or case, then the reason) is reported but
+# does not fail the target.
+summary:
+	@passed=0; failed=0; known=0; \
+	for result in $$(find $(RESULT_ROOT) -name '*.sim' -o -name '*.label' -o -name '*.self' | sort); do \
+	  name=$${result#$(RESULT_ROOT)/}; name=$${name%.*}; kind=$${result##*.}; \
+	  status=$$(cut -d' ' -f1 $$result); \
+	  if [ "$$status" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	  elif [ -f $(KNOWN_FAILURES) ] && grep -qE "^($$name|$${name#*/})( |$$)" $(KNOWN_FAILURES); then \
+	    known=$$((known + 1)); echo "known failure $$kind $$name: $$(cut -d' ' -f2- $$result)"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$kind $$name: $$(cut -d' ' -f2- $$result)"; \
+	  fi; \
+	done; \
+	echo "known failures: $$known"; \
+	echo "$$passed passed, $$failed failed" | tee $(RESULT_ROOT)/summary.txt; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# elaboration for synthesis, where read_slang flattens the design, so latches of the clock gate
+# are told apart by their source file
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: tools
+	@[ -n "$${FLOW_HOME:-}" ] && [ -d "$(LIBERTY_DIR)" ] || { echo "FLOW_HOME does not point at the flow"; exit 1; }
+	@mkdir -p $(ELAB_ROOT)
+	TMPDIR=/tmp $(YOSYS) -q -l $(ELAB_ROOT)/$*.log -p " \
+	  read_liberty -lib $(LIBERTY_FILES); \
+	  read_slang -D SYNTHESIS -f $(call filelist,$*) --top hrl_top; \
+	  hierarchy -check -top hrl_top; \
+	  proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u a:src=*hrl_clkgate.sv* %d; \
+	  flatten; \
+	  check -assert"
+	@echo "elab $*: no latch outside hrl_clkgate, no loop, no undriven or multiply driven net"
+
+clean:
+	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT)

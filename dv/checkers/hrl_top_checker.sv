@@ -1,0 +1,409 @@
+module hrl_top_checker
+  import hrl_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_F,
+    localparam int unsigned OUT_W = (BUILD == BUILD_F) ? AXIS_OUT_F_W : AXIS_OUT_S_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXIS_IN_W-1:0] s_axis_tdata,
+    input logic                 s_axis_tvalid,
+    input logic                 s_axis_tready,
+    input logic                 s_axis_tlast,
+
+    input logic [OUT_W-1:0] m_axis_tdata,
+    input logic             m_axis_tvalid,
+    input logic             m_axis_tready,
+    input logic             m_axis_tlast,
+
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [          31:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic [          31:0] prdata,
+    input logic                  pready,
+    input logic                  pslverr,
+
+    input logic        ctl_walk_frame_valid,
+    // only ctx and hits of the descriptor are checked here
+    // verilator lint_off UNUSEDSIGNAL
+    input frame_desc_t ctl_walk_frame,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        walk_ctl_frame_take,
+    input logic        walk_ctl_release,
+    input logic        walk_ctl_release_ctx
+);
+
+  localparam int unsigned CYCLE_COUNT_W = 32;
+  localparam logic [31:0] ID_EXPECTED = ID_VALUE | {24'd0, (BUILD == BUILD_F) ? ID_BUILD_F : ID_BUILD_S};
+
+  // reference reset synchronizer
+  logic reset_sync_q1;
+  logic reset_sync_q2;
+  logic logic_in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_sync_q1 <= 1'b0;
+      reset_sync_q2 <= 1'b0;
+    end else begin
+      reset_sync_q1 <= 1'b1;
+      reset_sync_q2 <= reset_sync_q1;
+    end
+  end
+
+  assign logic_in_reset = !reset_sync_q2;
+
+  // transfers
+  logic in_beat;
+  logic out_beat;
+  logic apb_access;
+  logic apb_done;
+  logic apb_mapped;
+
+  assign in_beat = s_axis_tvalid && s_axis_tready;
+  assign out_beat = m_axis_tvalid && m_axis_tready;
+  assign apb_access = psel && penable;
+  assign apb_done = psel && penable && pready;
+  assign apb_mapped = paddr[APB_ADDR_W-1:2] <= REG_DRAIN_MAX[APB_ADDR_W-1:2];
+
+  // cycles since the logic left reset, saturating
+  logic [CYCLE_COUNT_W-1:0] cycles_out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_out_of_reset <= '0;
+    end else if (!logic_in_reset && cycles_out_of_reset != '1) begin
+      cycles_out_of_reset <= cycles_out_of_reset + 1'b1;
+    end
+  end
+
+  // Flops that power up at zero see no falling reset edge and clear only at the first rising edge,
+  // so the port check skips that edge.
+  bit powered_up = 1'b0;
+
+  always @(posedge clk) powered_up <= 1'b1;
+
+  // ports in reset
+  a_no_transfer_in_reset :
+  assert property (@(posedge clk)
+    powered_up && logic_in_reset |-> !s_axis_tready && !m_axis_tvalid && !pready)
+  else $error("a port offers or accepts a transfer while the logic is in reset");
+
+  a_no_unknown_control :
+  assert property (@(posedge clk) disable iff (logic_in_reset) !$isunknown(
+      {s_axis_tready, m_axis_tvalid, pready, s_axis_tvalid, m_axis_tready, psel}
+  ))
+  else $error("unknown value on a valid, ready or select");
+
+  a_no_unknown_out_beat :
+  assert property (@(posedge clk) disable iff (logic_in_reset) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tdata, m_axis_tlast}
+  ))
+  else $error("unknown output beat");
+
+  // init after reset
+  a_init_holds_input :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    cycles_out_of_reset < INIT_CYCLES |-> !s_axis_tready)
+  else $error("s_axis_tready high during INIT");
+
+  a_first_word_after_init :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    cycles_out_of_reset == INIT_CYCLES && s_axis_tvalid |-> s_axis_tready)
+  else $error("word offered in the first cycle after INIT not accepted");
+
+  // output stream handshake
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ))
+  else $error("m_axis beat changed or withdrawn before it was taken");
+
+  // input stream handshake, source side
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (logic_in_reset || !rst_n)
+    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tlast
+  ))
+  else $error("s_axis beat changed or withdrawn before it was taken");
+
+  // apb, master side
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (logic_in_reset || !rst_n)
+    psel && !penable |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("apb setup phase not followed by its access phase");
+
+  a_apb_access_held :
+  assert property (@(posedge clk) disable iff (logic_in_reset || !rst_n)
+    apb_access && !pready |=> apb_access && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("apb access phase dropped before pready");
+
+  // apb, slave side
+  a_apb_no_wait :
+  assert property (@(posedge clk) disable iff (logic_in_reset) apb_access |-> pready)
+  else $error("pready low in an access phase");
+
+  a_apb_error_unmapped :
+  assert property (@(posedge clk) disable iff (logic_in_reset) apb_done |-> pslverr == !apb_mapped)
+  else $error("pslverr does not match the register map at %h", paddr);
+
+  a_apb_unmapped_reads_zero :
+  assert property (@(posedge clk) disable iff (logic_in_reset) apb_done && !pwrite && !apb_mapped |-> prdata == '0)
+  else $error("read of unmapped address %h returned %h", paddr, prdata);
+
+  a_apb_id :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_ID[APB_ADDR_W-1:2] |-> prdata == ID_EXPECTED)
+  else $error("ID read %h", prdata);
+
+  a_apb_version :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_VERSION[APB_ADDR_W-1:2] |-> prdata == VERSION_VALUE)
+  else $error("VERSION read %h", prdata);
+
+  // output framing
+  logic                    out_first_q;
+  logic [       OUT_W-1:0] out_previous_q;
+  logic [             1:0] out_position_q;
+  logic [            31:0] out_group_head_q;
+  logic [       SEQ_W-1:0] out_frames_q;
+  logic                    out_after_reset_q;
+  logic                    frame_head_type;
+  logic [AXIS_OUT_F_W-1:0] frame_word0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_first_q       <= 1'b1;
+      out_previous_q    <= '0;
+      out_position_q    <= '0;
+      out_group_head_q  <= '0;
+      out_frames_q      <= '0;
+      out_after_reset_q <= 1'b1;
+    end else if (!logic_in_reset && out_beat) begin
+      out_first_q    <= m_axis_tlast;
+      out_previous_q <= m_axis_tdata;
+      out_position_q <= m_axis_tlast ? 2'd0 : out_position_q + 2'd1;
+      if (out_position_q == 2'd0) out_group_head_q <= m_axis_tdata[31:0];
+      if (m_axis_tlast) begin
+        out_frames_q      <= out_frames_q + 1'b1;
+        out_after_reset_q <= 1'b0;
+      end
+    end
+  end
+
+  generate
+    if (BUILD == BUILD_F) begin : g_framing_f
+      assign frame_word0 = AXIS_OUT_F_W'(out_previous_q);
+      assign frame_head_type = !out_first_q && frame_word0[63:60] == WT_FRAME;
+
+      a_first_beat_type :
+      assert property (@(posedge clk) disable iff (logic_in_reset)
+        out_beat && out_first_q |-> m_axis_tdata[63:60] inside {WT_HIT, WT_FRAME})
+      else $error("first beat of an output frame has type %h", m_axis_tdata[63:60]);
+
+      a_frame_record_word1 :
+      assert property (@(posedge clk) disable iff (logic_in_reset)
+        out_beat && m_axis_tlast |-> frame_head_type && m_axis_tdata[47:0] == '0)
+      else $error("tlast beat is not word 1 of a frame record");
+
+    end else begin : g_framing_s
+      assign frame_word0 = {out_group_head_q, 32'd0};
+      assign frame_head_type = out_group_head_q[31:28] == WT_FRAME;
+
+      a_record_type :
+      assert property (@(posedge clk) disable iff (logic_in_reset)
+        out_beat && out_position_q == 2'd0 |-> m_axis_tdata[31:28] inside {WT_CLUSTER, WT_FRAME})
+      else $error("record beat 0 has type %h", m_axis_tdata[31:28]);
+
+      a_tlast_position :
+      assert property (@(posedge clk) disable iff (logic_in_reset)
+        out_beat && out_position_q == 2'd3 |-> m_axis_tlast == frame_head_type)
+      else $error("tlast does not close a frame record");
+
+      a_tlast_only_last_beat :
+      assert property (@(posedge clk) disable iff (logic_in_reset)
+        out_beat && out_position_q != 2'd3 |-> !m_axis_tlast)
+      else $error("tlast inside a record");
+
+      a_frame_record_word1 :
+      assert property (@(posedge clk) disable iff (logic_in_reset)
+        out_beat && m_axis_tlast |-> m_axis_tdata == '0)
+      else $error("reserved bits of a frame record set");
+
+    end
+  endgenerate
+
+  a_frame_sequence :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    out_beat && m_axis_tlast |-> frame_word0[47:32] == out_frames_q)
+  else $error("frame record SEQUENCE %0d, expected %0d", frame_word0[47:32], out_frames_q);
+
+  a_first_after_reset :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    out_beat && m_axis_tlast |-> frame_word0[56] == out_after_reset_q)
+  else $error("FIRST_AFTER_RESET wrong in frame record %0d", out_frames_q);
+
+  // walk slot timing
+  logic                     walk_busy_q;
+  logic                     walk_ctx_q;
+  logic [CYCLE_COUNT_W-1:0] walk_cycles_q;
+  logic [CYCLE_COUNT_W-1:0] walk_length_q;
+  logic [CYCLE_COUNT_W-1:0] take_length;
+  logic [              2:0] frame_valid_history_q;
+  logic                     release_due;
+  logic                     release_due_ctx;
+
+  assign take_length = WALK_SLOT_CYCLES * CYCLE_COUNT_W'(ctl_walk_frame.hits);
+
+  always_comb begin
+    release_due = 1'b0;
+    release_due_ctx = walk_ctx_q;
+    if (walk_busy_q && walk_cycles_q == walk_length_q) begin
+      release_due = 1'b1;
+    end else if (walk_ctl_frame_take && take_length == '0) begin
+      release_due = 1'b1;
+      release_due_ctx = ctl_walk_frame.ctx;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy_q           <= 1'b0;
+      walk_ctx_q            <= 1'b0;
+      walk_cycles_q         <= '0;
+      walk_length_q         <= '0;
+      frame_valid_history_q <= '0;
+    end else if (logic_in_reset) begin
+      walk_busy_q           <= 1'b0;
+      frame_valid_history_q <= '0;
+    end else begin
+      frame_valid_history_q <= walk_ctl_frame_take ? 3'd0 : {frame_valid_history_q[1:0], ctl_walk_frame_valid};
+      if (walk_ctl_frame_take && take_length != '0) begin
+        walk_busy_q   <= 1'b1;
+        walk_ctx_q    <= ctl_walk_frame.ctx;
+        walk_cycles_q <= 32'd1;
+        walk_length_q <= take_length;
+      end else if (release_due) begin
+        walk_busy_q <= 1'b0;
+      end else if (walk_busy_q) begin
+        walk_cycles_q <= walk_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  a_take_needs_frame :
+  assert property (@(posedge clk) disable iff (logic_in_reset) walk_ctl_frame_take |-> ctl_walk_frame_valid)
+  else $error("walk took a frame that was not offered");
+
+  a_take_after_release :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    walk_ctl_frame_take && walk_busy_q |-> release_due)
+  else $error("walk took a frame before the previous release");
+
+  a_release_on_time :
+  assert property (@(posedge clk) disable iff (logic_in_reset) walk_ctl_release |-> release_due)
+  else $error("release not 5n cycles after take");
+
+  a_release_due :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    release_due |-> walk_ctl_release && walk_ctl_release_ctx == release_due_ctx)
+  else $error("no release of context %0d 5n cycles after take", release_due_ctx);
+
+  // back-to-back walks have no gap once the next frame has settled (DR-8)
+  a_zero_gap_take :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    walk_ctl_release && ctl_walk_frame_valid && ctl_walk_frame.hits != '0 && frame_valid_history_q[1:0] == 2'b11
+      |-> walk_ctl_frame_take)
+  else $error("next frame ready at release but not taken in the release cycle");
+
+  // coverage
+  c_in_beat :
+  cover property (@(posedge clk) disable iff (logic_in_reset) in_beat);
+  c_in_stalled :
+  cover property (@(posedge clk) disable iff (logic_in_reset) s_axis_tvalid && !s_axis_tready);
+  c_out_beat :
+  cover property (@(posedge clk) disable iff (logic_in_reset) out_beat);
+  c_out_stalled :
+  cover property (@(posedge clk) disable iff (logic_in_reset) m_axis_tvalid && !m_axis_tready);
+  c_out_frame :
+  cover property (@(posedge clk) disable iff (logic_in_reset) out_beat && m_axis_tlast);
+  c_apb_write :
+  cover property (@(posedge clk) disable iff (logic_in_reset) apb_done && pwrite && apb_mapped);
+  c_apb_read :
+  cover property (@(posedge clk) disable iff (logic_in_reset) apb_done && !pwrite && apb_mapped);
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (logic_in_reset) apb_done && pslverr);
+  c_apb_during_init :
+  cover property (@(posedge clk) disable iff (logic_in_reset) apb_done && cycles_out_of_reset < INIT_CYCLES);
+  c_first_word_after_init :
+  cover property (@(posedge clk) disable iff (logic_in_reset) in_beat && cycles_out_of_reset == INIT_CYCLES);
+  c_walk_take :
+  cover property (@(posedge clk) disable iff (logic_in_reset) walk_ctl_frame_take && take_length != '0);
+  c_walk_take_empty :
+  cover property (@(posedge clk) disable iff (logic_in_reset) walk_ctl_frame_take && take_length == '0);
+  c_walk_release :
+  cover property (@(posedge clk) disable iff (logic_in_reset) walk_ctl_release);
+  c_zero_gap_take :
+  cover property (@(posedge clk) disable iff (logic_in_reset) walk_ctl_release && walk_ctl_frame_take);
+  c_reset_in_walk :
+  cover property (@(posedge clk) !logic_in_reset && walk_busy_q ##1 !rst_n);
+  c_reset_with_output :
+  cover property (@(posedge clk) !logic_in_reset && m_axis_tvalid ##1 !rst_n);
+  c_reset_in_init :
+  cover property (@(posedge clk) !logic_in_reset && cycles_out_of_reset < INIT_CYCLES ##1 !rst_n);
+
+endmodule
+
+bind hrl_top hrl_top_checker #(
+    .BUILD(BUILD)
+) u_hrl_top_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axis_tdata        (s_axis_tdata),
+    .s_axis_tvalid       (s_axis_tvalid),
+    .s_axis_tready       (s_axis_tready),
+    .s_axis_tlast        (s_axis_tlast),
+    .m_axis_tdata        (m_axis_tdata),
+    .m_axis_tvalid       (m_axis_tvalid),
+    .m_axis_tready       (m_axis_tready),
+    .m_axis_tlast        (m_axis_tlast),
+    .psel                (psel),
+    .penable             (penable),
+    .pwrite              (pwrite),
+    .paddr               (paddr),
+    .pwdata              (pwdata),
+    .pstrb               (pstrb),
+    .prdata              (prdata),
+    .pready              (pready),
+    .pslverr             (pslverr),
+    .ctl_walk_frame_valid(ctl_walk_frame_valid),
+    .ctl_walk_frame      (ctl_walk_frame),
+    .walk_ctl_frame_take (walk_ctl_frame_take),
+    .walk_ctl_release    (walk_ctl_release),
+    .walk_ctl_release_ctx(walk_ctl_release_ctx)
+);
