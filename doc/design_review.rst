@@ -1,0 +1,119 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and worked concrete cases through it. A second review of the plan
+against the requirements followed. Each finding below names its failing case,
+its severity, the fix and the test or run that covers it. Test names are the
+cases of ``dv/tests/cases/hrl_cases.py``, run by ``make test`` in both builds
+unless the row says otherwise.
+
+Cases traced and found sound in the first review: straight tracks, channel
+turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
+branch, a 2x2 block, singletons, entry selection right after a cluster ends,
+bank and row conflicts in the walk slot, channels 0 and 255, bins 0 and 63,
+two-cycle commits on one bank, ID stack and record RAM sizes, INIT after
+reset and a TBIN_SHIFT write in mid-frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 32 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-1
+     - high
+     - A context held until its emission ended. In F at full load a 256-hit
+       track sent in channel order is entered at channel 255, so nothing
+       leaves until its walk ends, and the input accepts only 67% of full
+       load while scattered singletons of the same n and W do not stall.
+     - The frame context is released when its walk ends. Two emission
+       buffers and three payload slots carry the frame to the output.
+     - drain_topology (equal drain across topologies); throughput runs at
+       full load are not built yet (listed in README)
+   * - DR-2
+     - high
+     - F sends W + 2C + 2 beats per frame on a 64-bit output at the input
+       clock, so 256 singletons of 15 samples need 1,794 beats for 1,280
+       input words.
+     - None possible at the required width. The specification states that F
+       sustains W / (W + 2C + 2) of full input load.
+     - Stated in the specification; the acceptance measurement is not built
+       yet (listed in README)
+   * - DR-3
+     - medium
+     - A payload slot of 8,192 words could not hold 1,024 hits of 32
+       samples, so a legal frame overflowed.
+     - The sample count is limited to 1 to 28, so every hit fits in eight
+       words. A count above 28 is a format error, and since the second
+       review (R2-1) it aborts the frame.
+     - corners (1,024 hits of 28 samples), formats (count 29)
+   * - DR-4
+     - high
+     - The walk could start before the last commit reached the pending
+       register, so a one-hit frame into an idle engine was never visited
+       and leaked into frame k+2.
+     - Fill ends only after the last commit is written, the encoder settles
+       before the walk may start, and the walk ends when the visited count
+       equals the accepted count.
+     - idle_one_hit; release assertion in the walk checker
+   * - DR-5
+     - high
+     - A 1,025-hit frame was aborted, losing 1,024 good hits, and the emitter
+       waited for a walk that never came: deadlock.
+     - OVF_POLICY keep (reset value) truncates to hits 0 to 1,023. OVF_POLICY
+       drop aborts and scrubs. Every aborted frame passes the walk as a
+       frame of zero hits.
+     - overflow_keep, overflow_drop, formats (reserved word type)
+   * - DR-6
+     - medium
+     - Reset in mid-frame with a stream partner that is not reset made
+       phantom hits from the cut frame's samples.
+     - The stream partners share the reset, as AXI4-Stream requires. The
+       first frame record after reset carries FIRST_AFTER_RESET.
+     - reset_fill, reset_walk, reset_emit, reset_init, reset_scrub, each
+       with a beat and an APB read in the first cycle allowed after reset
+   * - DR-7
+     - low
+     - The context clock gate was off in the cycle that starts a frame, so a
+       null frame into an idle context reported the previous frame's
+       fields.
+     - The gate is also enabled in the cycle a context is granted.
+     - idle_one_hit; gate assertion in the store checker
+   * - DR-8
+     - medium
+     - The walk start-up between back-to-back walks became input deadtime at
+       rated load (144 cycles for 16 hits in 80 words).
+     - The next frame's entry row is read in the last slot of the previous
+       walk, so consecutive walks have no gap.
+     - back_to_back_small; zero-gap assertion in the top checker
+   * - DR-9
+     - medium
+     - One clock gate per context could not meet the 15% enabled-flop target
+       at 10% load, since the pending register and encoder of the filling
+       context loaded every cycle.
+     - Each 32-bit pend group has its own enable, and a first-level encoder
+       register loads only when its group changed.
+     - Enable assertions in the store checker; the enabled-flop counter is
+       not built yet (listed in README)
+   * - R2-1
+     - high
+     - After a sample count of 0 or over 28 the hit was dropped and parsing
+       went on, so the hit's sample words were parsed as headers and could
+       become false hits that split real clusters.
+     - A count of 0 or over 28 is loss of step. The frame is aborted,
+       discarded up to tlast and scrubbed.
+     - formats (count 0 and count 29 followed by sample words that look like
+       headers)
+   * - R2-2
+     - high
+     - At W = 5n the two contexts had no slack, so with a source that never
+       pauses the fill of every second frame waited for the walk of the
+       frame before the previous one, and the input fell behind without
+       limit.
+     - Ingest parses into a commit queue, and only the commits wait for the
+       context.
+     - Not yet measured: the full-load throughput run is listed in README
