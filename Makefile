@@ -41,7 +41,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1n
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 LIBERTY_FILES = $(LIBERTY_DIR)/fakeram7_2048x39.lib $(LIBERTY_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
-.PHONY: all lint test elab tools cases sims runs labels pytest coverage summary clean \
+.PHONY: all lint test elab tools cases sims runs labels pytest walk-unit covers figures summary clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS)) \
 	$(addprefix run-,$(BUILDS))
 
@@ -67,8 +67,8 @@ test: tools
 	$(MAKE) --no-print-directory cases sims
 	$(MAKE) --no-print-directory -j$(JOBS) runs
 	$(MAKE) --no-print-directory -j$(JOBS) labels
-	$(MAKE) --no-print-directory pytest
-	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory pytest walk-unit
+	$(MAKE) --no-print-directory covers figures
 	$(MAKE) --no-print-directory summary
 
 cases: $(addprefix cases-,$(BUILDS))
@@ -126,8 +126,19 @@ pytest:
 	fi
 	@tail -n 1 $(RESULT_ROOT)/pytest.log
 
+# unit testbench of the walk
+walk-unit:
+	@mkdir -p $(RESULT_ROOT)
+	@if $(MAKE) --no-print-directory -C dv/tests/walk run OUT=$(abspath $(BUILD_DIR))/walk \
+	    > $(RESULT_ROOT)/walk.log 2>&1; then \
+	  echo PASS > $(RESULT_ROOT)/walk.unit; \
+	else \
+	  echo "FAIL $$(grep -m1 -E 'FAIL|Error' $(RESULT_ROOT)/walk.log | cut -c1-240)" > $(RESULT_ROOT)/walk.unit; \
+	fi
+	@cat $(RESULT_ROOT)/walk.log
+
 # cover counts of the top checker, summed over the cases of each build
-coverage:
+covers:
 	@for build in $(BUILDS); do \
 	  files=$$(ls $(CASE_ROOT)/$$build/*/coverage.dat 2> /dev/null || true); \
 	  [ -n "$$files" ] || continue; \
@@ -138,11 +149,20 @@ coverage:
 	  done; \
 	done
 
+# throughput and power figures printed by the simulations
+figures:
+	@for build in $(BUILDS); do \
+	  for log in $$(ls $(CASE_ROOT)/$$build/*/sim.log 2> /dev/null); do \
+	    grep -E '^(throughput|power) ' $$log | sed "s/^/$$build /" || true; \
+	  done; \
+	done > $(RESULT_ROOT)/figures.txt
+	@cat $(RESULT_ROOT)/figures.txt
+
 # A failure named in the known-failure list (build/case or case, then the reason) is reported but
 # does not fail the target.
 summary:
 	@passed=0; failed=0; known=0; \
-	for result in $$(find $(RESULT_ROOT) -name '*.sim' -o -name '*.label' -o -name '*.self' | sort); do \
+	for result in $$(find $(RESULT_ROOT) -name '*.sim' -o -name '*.label' -o -name '*.self' -o -name '*.unit' | sort); do \
 	  name=$${result#$(RESULT_ROOT)/}; name=$${name%.*}; kind=$${result##*.}; \
 	  status=$$(cut -d' ' -f1 $$result); \
 	  if [ "$$status" = PASS ]; then \
@@ -175,4 +195,11 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools
 	@echo "elab $*: no latch outside hrl_clkgate, no loop, no undriven or multiply driven net"
 
 clean:
-	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT)
+	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) $(BUILD_DIR)/walk
+
+-include dv/mutants/mutants.mk formal/formal.mk dv/coverage.mk
+
+# full-size synthesis and slow-corner timing, outside CI
+.PHONY: synth
+synth:
+	$(MAKE) -C syn synth

@@ -1,0 +1,30 @@
+HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export DESIGN_NAME = hrl_top
+export DESIGN_NICKNAME = hrl_s
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(HRL_ROOT)/,$(filter %.sv,$(file < $(HRL_ROOT)/rtl/hrl_s.f)))
+export VERILOG_DEFINES = -DSYNTHESIS -DHRL_BUILD_S
+export SDC_FILE = $(HRL_ROOT)/syn/constraint_s.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# memory macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,114 @@
+set build $::env(HRL_BUILD)
+set out_dir $::env(HRL_OUT)
+
+foreach lib $::env(HRL_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(HRL_NETLIST)
+link_design hrl_top
+read_sdc $::env(HRL_SDC)
+
+# the reset tree is one unbuffered net before placement, so only data pins are timed here
+# and recovery, removal and paths from the reset synchronizer wait for the buffered tree
+set sta_recovery_removal_checks_enabled 0
+set reset_sync [get_cells -hierarchical u_reset_sync*]
+set reset_data_ends [llength [find_timing_paths -path_delay max -from $reset_sync \
+  -group_path_count 100000 -endpoint_path_count 1]]
+set_false_path -from $reset_sync
+
+# cell count and area
+set cell_count 0
+set macro_count 0
+set stdcell_area 0.0
+set macro_area 0.0
+foreach inst [get_cells -hierarchical *] {
+  set lib_cell [get_property $inst liberty_cell]
+  set area [get_property $lib_cell area]
+  if {[string match fakeram* [get_property $inst ref_name]]} {
+    incr macro_count
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cell_count
+    set stdcell_area [expr {$stdcell_area + $area}]
+  }
+}
+
+# logic levels between the launching and the capturing element
+proc path_levels {path_end} {
+  set levels 0
+  set first 1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set internal [expr {![get_property $pin is_port]}]
+    if {$internal && [get_property $pin direction] eq "output"} {
+      incr levels
+      if {$first} {
+        incr levels -1
+      }
+    }
+    set first 0
+  }
+  return $levels
+}
+
+proc path_line {path_end} {
+  return [format "%8.1f %6d  %s -> %s" \
+    [get_property $path_end slack] \
+    [path_levels $path_end] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+
+proc worst_slack_of {path_ends} {
+  if {[llength $path_ends] == 0} {
+    return "none"
+  }
+  return [format "%.1f ps" [get_property [lindex $path_ends 0] slack]]
+}
+
+# path ends are freed by the next search, so each list is formatted at once
+proc worst_paths {args} {
+  set path_ends [find_timing_paths -path_delay max -group_path_count 30 -endpoint_path_count 1 {*}$args]
+  set lines {}
+  foreach path_end $path_ends {
+    lappend lines [path_line $path_end]
+  }
+  return [list [worst_slack_of $path_ends] $lines]
+}
+
+lassign [worst_paths] worst_slack worst_lines
+set registers [all_registers]
+lassign [worst_paths -from $registers -to $registers] worst_r2r_slack r2r_lines
+set hold_slack [worst_slack_of [find_timing_paths -path_delay min -group_path_count 1]]
+
+set summary [open $out_dir/summary.txt w]
+puts $summary "build $build, ASAP7 slow corner (RVT SS), clock clk 2083 ps, netlist after synthesis"
+puts $summary [format "synthesis wall time       %s s" $::env(HRL_SECONDS)]
+puts $summary [format "standard cells            %d" $cell_count]
+puts $summary [format "macros                    %d" $macro_count]
+puts $summary [format "standard cell area        %.1f um2" $stdcell_area]
+puts $summary [format "macro area                %.1f um2" $macro_area]
+puts $summary [format "total area                %.1f um2" [expr {$stdcell_area + $macro_area}]]
+puts $summary [format "worst setup slack         %s" $worst_slack]
+puts $summary [format "worst setup slack r2r     %s" $worst_r2r_slack]
+puts $summary [format "total negative slack      %.1f ps" [total_negative_slack -max]]
+puts $summary [format "worst hold slack (ideal)  %s" $hold_slack]
+puts $summary [format "reset data endpoints      %d, not timed before placement" $reset_data_ends]
+puts $summary ""
+puts $summary "worst endpoints"
+puts $summary "slack_ps levels  startpoint -> endpoint"
+foreach line $worst_lines {
+  puts $summary $line
+}
+puts $summary ""
+puts $summary "worst register-to-register endpoints"
+puts $summary "slack_ps levels  startpoint -> endpoint"
+foreach line $r2r_lines {
+  puts $summary $line
+}
+close $summary
+
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $out_dir/worst_paths.txt
+report_checks -path_delay max -from $registers -to $registers -group_path_count 5 \
+  -fields {fanout cap slew} -digits 1 >> $out_dir/worst_paths.txt
+check_setup -verbose -unconstrained_endpoints -no_clock -loops > $out_dir/check_setup.txt
