@@ -682,8 +682,11 @@ Sustained rates
 
 A frame of 15-sample hits has W = 5n, so the walk keeps pace with the input.
 The commit queue lets the input run ahead of a frame context that is still
-being walked, so a source sending 15-sample hits without gaps is never
-stalled by the contexts in S.
+being walked, so a source sending 15-sample hits without gaps is not stalled
+by the contexts in S as long as no frame has more hits than the frame after
+it. A frame larger than the next one stalls the input for up to five cycles
+per hit of the difference, because the frame after next must wait for its
+context.
 
 Requests that meet
 ------------------
