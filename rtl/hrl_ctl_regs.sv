@@ -6,6 +6,7 @@ module hrl_ctl_regs
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_sync_ready,
 
     // apb
     input  logic                  psel,
@@ -95,10 +96,10 @@ module hrl_ctl_regs
   logic drain_max_write_s0;
   logic drain_max_en_s0;
 
-  // apb decode
-  // pready follows the synchronized reset so that the first cycle out of reset already completes an access
-  assign pready = rst_n;
-  assign access_s0 = psel && penable && rst_n;
+  // rst_sync_ready is a flop copy of the synchronized reset, so an access completes in the first
+  // cycle out of reset while the reset net stays on reset pins
+  assign pready = rst_sync_ready;
+  assign access_s0 = psel && penable && rst_sync_ready;
   assign write_s0 = access_s0 && pwrite;
   assign word_addr_s0 = {paddr[APB_ADDR_W-1:2], 2'b00};
 

@@ -313,8 +313,6 @@ module hrl_walk
       return_valid_s3 <= 1'b0;
     end else if (phase_c2 && slot_busy && slot_hit_s0.entry) begin
       return_valid_s3 <= |rest_valid;
-    end else if (phase_c3 && !neighbor_found_s3) begin
-      return_valid_s3 <= 1'b0;
     end
   end
 

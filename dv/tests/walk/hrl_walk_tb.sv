@@ -333,6 +333,7 @@ module hrl_walk_tb
   ctx_state_e ctx_state[NUM_CTX];
   int settle_count[NUM_CTX];
   int fill_wait;
+  bit walking;
   int fill_index;
   int walk_index;
   int emit_index;
@@ -384,6 +385,7 @@ module hrl_walk_tb
         end
       end
       fill_wait <= 0;
+      walking <= 1'b0;
       take_cycle <= 0;
       zero_gap_count <= 0;
       fill_index <= 0;
@@ -391,6 +393,9 @@ module hrl_walk_tb
       valid_cycles <= 0;
     end else begin
       automatic int next_walk = walk_index;
+      automatic int released;
+      automatic bit nonzero_take;
+      automatic bit nonzero_release;
       cycle <= cycle + 1;
 
       if (trace) begin
@@ -450,6 +455,14 @@ module hrl_walk_tb
         end
       end
 
+      // slots run from a take to the release of a frame with hits
+      nonzero_take = walk_ctl_frame_take && frames[walk_index].desc.hits != 0;
+      nonzero_release = walk_ctl_release && !(walk_ctl_frame_take && !nonzero_take);
+      if (walk_ctl_active != (nonzero_take || (walking && !nonzero_release)))
+        fail("walk_ctl_active outside the slots");
+      if (nonzero_take) walking <= 1'b1;
+      else if (nonzero_release) walking <= 1'b0;
+
       // take
       if (walk_ctl_frame_take) begin
         if (!ctl_walk_frame_valid) fail("take without a frame");
@@ -466,8 +479,6 @@ module hrl_walk_tb
 
       // release
       if (walk_ctl_release) begin
-        automatic
-        int
         released = (walk_ctl_frame_take && frames[walk_index].desc.hits == 0)
             ? walk_index : walk_index - 1;
         if (walk_ctl_release_ctx != frames[released].desc.ctx) fail("release of the wrong context");
