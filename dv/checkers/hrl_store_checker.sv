@@ -3,24 +3,28 @@
 module hrl_idstore_checker
   import hrl_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] init_cell_req,
-    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] scrub_cell_req,
-    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] walk_cell_req,
-    input logic [    NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req,
-    input logic [    NUM_CTX-1:0]                scrub_row_req,
-    input logic [    NUM_CTX-1:0]                walk_row_req,
-    input logic [    NUM_CTX-1:0]                fill_row_req,
-    input logic                                  store_ctl_init_busy,
-    input logic                                  ctl_store_scrub_start,
-    input logic                                  ctl_store_scrub_ctx,
-    input logic [HIT_COUNT_W-1:0]                ctl_store_scrub_hits,
-    input logic                                  scrub_row_en,
-    input logic                                  scrub_row_ctx,
-    input logic [      HIT_W-1:0]                scrub_row_addr,
-    input logic                                  scrub_cell_en,
-    input logic                                  store_ctl_scrub_done
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic     [    NUM_CTX-1:0][NUM_BANKS-1:0] init_cell_req,
+    input logic     [    NUM_CTX-1:0][NUM_BANKS-1:0] scrub_cell_req,
+    input logic     [    NUM_CTX-1:0][NUM_BANKS-1:0] walk_cell_req,
+    input logic     [    NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req,
+    input logic     [    NUM_CTX-1:0]                scrub_row_req,
+    input logic     [    NUM_CTX-1:0]                walk_row_req,
+    input logic     [    NUM_CTX-1:0]                fill_row_req,
+    input logic                                      store_ctl_init_busy,
+    input logic                                      ctl_store_scrub_start,
+    input logic                                      ctl_store_scrub_ctx,
+    input logic     [HIT_COUNT_W-1:0]                ctl_store_scrub_hits,
+    input logic                                      scrub_row_en,
+    input logic                                      scrub_row_ctx,
+    input logic     [      HIT_W-1:0]                scrub_row_addr,
+    input logic                                      scrub_cell_en,
+    input logic                                      store_ctl_scrub_done,
+    input logic                                      ingest_store_cell_en,
+    input logic                                      ingest_store_cell_we,
+    input logic                                      ingest_store_row_en,
+    input hit_row_t                                  ingest_store_row_wdata
 );
 
   localparam int unsigned SCRUB_TAIL_CYCLES = 3;
@@ -106,6 +110,25 @@ module hrl_idstore_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       store_ctl_scrub_done == (scrub_done_in == DONE_COUNT_W'(1)));
 
+  // a commit reads its cell once and writes it once unless the hit is a collision
+  a_fill_read_then_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_store_cell_en && !ingest_store_cell_we |=> ingest_store_row_en);
+
+  a_fill_row_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ingest_store_row_en |-> $past(
+      ingest_store_cell_en && !ingest_store_cell_we
+  ));
+
+  a_fill_write_unless_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_store_row_en |->
+      (ingest_store_cell_en && ingest_store_cell_we) == !ingest_store_row_wdata.collision);
+
+  a_fill_write_with_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_store_cell_en && ingest_store_cell_we |-> ingest_store_row_en);
+
 endmodule
 
 module hrl_pend_checker
@@ -125,7 +148,9 @@ module hrl_pend_checker
     input logic [NUM_GROUPS-1:0] group_load_s0,
     input logic [  MAX_HITS-1:0] pend_walk_pending,
     input logic                  pend_walk_cand_valid,
-    input logic [     HIT_W-1:0] pend_walk_cand
+    input logic [     HIT_W-1:0] pend_walk_cand,
+    input logic [NUM_GROUPS-1:0] group_changed_s1,
+    input logic                  level1_load_s2
 );
 
   localparam int unsigned BIT_IDX_W = $clog2(GROUP_W);
@@ -170,6 +195,11 @@ module hrl_pend_checker
 
   a_set_clear_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(ingest_pend_set_en && walk_pend_clear_en));
+
+  // idle context
+  a_idle_no_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctl_pend_gate_en |-> group_load_s0 == '0 && group_changed_s1 == '0 && !level1_load_s2);
 
   // gated flops hold
   a_gate_off_holds :
@@ -227,25 +257,50 @@ module hrl_pend_enc_checker #(
 endmodule
 
 
+module hrl_store_idle_checker
+  import hrl_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [NUM_CTX-1:0]                ctl_pend_gate_en,
+    input logic [NUM_CTX-1:0][NUM_BANKS-1:0] scrub_cell_req,
+    input logic [NUM_CTX-1:0][NUM_BANKS-1:0] walk_cell_req,
+    input logic [NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req
+);
+
+  // no bank access in a context whose clock gate is off, init aside
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    a_idle_no_bank_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ctl_pend_gate_en[ctx] |->
+        (scrub_cell_req[ctx] | walk_cell_req[ctx] | fill_cell_req[ctx]) == '0);
+  end
+
+endmodule
+
 bind hrl_idstore hrl_idstore_checker u_idstore_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .init_cell_req        (init_cell_req),
-    .scrub_cell_req       (scrub_cell_req),
-    .walk_cell_req        (walk_cell_req),
-    .fill_cell_req        (fill_cell_req),
-    .scrub_row_req        (scrub_row_req),
-    .walk_row_req         (walk_row_req),
-    .fill_row_req         (fill_row_req),
-    .store_ctl_init_busy  (store_ctl_init_busy),
-    .ctl_store_scrub_start(ctl_store_scrub_start),
-    .ctl_store_scrub_ctx  (ctl_store_scrub_ctx),
-    .ctl_store_scrub_hits (ctl_store_scrub_hits),
-    .scrub_row_en         (scrub_row_en),
-    .scrub_row_ctx        (scrub_row_ctx),
-    .scrub_row_addr       (scrub_row_addr),
-    .scrub_cell_en        (scrub_cell_en),
-    .store_ctl_scrub_done (store_ctl_scrub_done)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .init_cell_req         (init_cell_req),
+    .scrub_cell_req        (scrub_cell_req),
+    .walk_cell_req         (walk_cell_req),
+    .fill_cell_req         (fill_cell_req),
+    .scrub_row_req         (scrub_row_req),
+    .walk_row_req          (walk_row_req),
+    .fill_row_req          (fill_row_req),
+    .store_ctl_init_busy   (store_ctl_init_busy),
+    .ctl_store_scrub_start (ctl_store_scrub_start),
+    .ctl_store_scrub_ctx   (ctl_store_scrub_ctx),
+    .ctl_store_scrub_hits  (ctl_store_scrub_hits),
+    .scrub_row_en          (scrub_row_en),
+    .scrub_row_ctx         (scrub_row_ctx),
+    .scrub_row_addr        (scrub_row_addr),
+    .scrub_cell_en         (scrub_cell_en),
+    .store_ctl_scrub_done  (store_ctl_scrub_done),
+    .ingest_store_cell_en  (ingest_store_cell_en),
+    .ingest_store_cell_we  (ingest_store_cell_we),
+    .ingest_store_row_en   (ingest_store_row_en),
+    .ingest_store_row_wdata(ingest_store_row_wdata)
 );
 
 bind hrl_pend hrl_pend_checker #(
@@ -263,7 +318,9 @@ bind hrl_pend hrl_pend_checker #(
     .group_load_s0       (group_load_s0),
     .pend_walk_pending   (pend_walk_pending),
     .pend_walk_cand_valid(pend_walk_cand_valid),
-    .pend_walk_cand      (pend_walk_cand)
+    .pend_walk_cand      (pend_walk_cand),
+    .group_changed_s1    (u_enc.group_changed_s1),
+    .level1_load_s2      (u_enc.level1_load_s2)
 );
 
 bind hrl_pend_enc hrl_pend_enc_checker #(
@@ -275,4 +332,13 @@ bind hrl_pend_enc hrl_pend_enc_checker #(
     .rst_n           (rst_n),
     .group_changed_s1(group_changed_s1),
     .level1_s2       (level1_s2)
+);
+
+bind hrl_top hrl_store_idle_checker u_store_idle_checker (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .ctl_pend_gate_en(ctl_pend_gate_en),
+    .scrub_cell_req  (u_idstore.scrub_cell_req),
+    .walk_cell_req   (u_idstore.walk_cell_req),
+    .fill_cell_req   (u_idstore.fill_cell_req)
 );

@@ -1,0 +1,487 @@
+module hrl_power_checker
+  import hrl_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_F
+) (
+    input logic clk,
+    input logic rst_sync_n,
+    input logic ingest_store_row_en,
+    input logic ingest_ctl_fill_done,
+    input logic walk_ctl_release,
+    input logic [NUM_CTX-1:0] walk_pend_clear_en,
+    input logic emit_hitbuf_word_en,
+    input logic [SLOT_W-1:0] emit_hitbuf_word_slot,
+    input logic walk_store_row_en,
+    input logic walk_store_row_ctx
+);
+
+  localparam int unsigned PEND_BIT_IDX_W = HIT_W / 2;
+  localparam int unsigned PEND_GROUP_W = 1 << PEND_BIT_IDX_W;
+  localparam int unsigned PEND_GROUPS = MAX_HITS / PEND_GROUP_W;
+  localparam int unsigned MACRO_DEPTH = 2048;
+
+  int unsigned common_bits;
+  longint unsigned common_loaded_sum;
+  int unsigned build_bits;
+  longint unsigned build_loaded_sum;
+  longint unsigned cycles;
+  longint unsigned fill_accesses;
+  longint unsigned fill_hits;
+  longint unsigned walk_accesses;
+  longint unsigned walk_hits;
+  longint unsigned fill_frame_accesses;
+  longint unsigned fill_frame_hits;
+  longint unsigned walk_frame_accesses;
+  longint unsigned walk_frame_hits;
+
+  logic [NUM_CTX-1:0][NUM_BANKS-1:0] bank_en;
+  logic [NUM_CTX-1:0][NUM_BANKS-1:0] bank_we;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      assign bank_en[ctx][bank] = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.en;
+      assign bank_we[ctx][bank] = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.we;
+    end
+  end
+
+  task automatic add(inout int unsigned flops, inout int unsigned loaded, input int unsigned width,
+                     input logic enable);
+    flops += width;
+    if (enable) begin
+      loaded += width;
+    end
+  endtask
+
+  // a push loads one entry
+  task automatic add_fifo(inout int unsigned flops, inout int unsigned loaded,
+                          input int unsigned width, input int unsigned depth, input logic push);
+    flops += width;
+    if (push) begin
+      loaded += width / depth;
+    end
+  endtask
+
+  // The RAM output register of the wrapper loads in the cycle after a read. It is counted at
+  // the read, together with the read flag that loads every cycle and the row select.
+  task automatic add_ram(inout int unsigned flops, inout int unsigned loaded,
+                         input int unsigned width, input int unsigned depth, input logic en,
+                         input logic we);
+    add(flops, loaded, 1, 1'b1);
+    add(flops, loaded, width, en && !we);
+    if (depth > MACRO_DEPTH) begin
+      add(flops, loaded, $clog2(depth / MACRO_DEPTH), en && !we);
+    end
+  endtask
+
+  // pend and encoder, behind the clock gate of each context
+  task automatic add_pend(inout int unsigned flops, inout int unsigned loaded);
+    for (int unsigned group = 0; group < PEND_GROUPS; group++) begin
+      add(flops, loaded, PEND_GROUP_W,
+          g_pend[0].u_pend.ctl_pend_gate_en && g_pend[0].u_pend.group_load_s0[group]);
+      add(flops, loaded, PEND_GROUP_W,
+          g_pend[1].u_pend.ctl_pend_gate_en && g_pend[1].u_pend.group_load_s0[group]);
+      add(flops, loaded, PEND_BIT_IDX_W + 1,
+          g_pend[0].u_pend.ctl_pend_gate_en && g_pend[0].u_pend.u_enc.group_changed_s1[group]);
+      add(flops, loaded, PEND_BIT_IDX_W + 1,
+          g_pend[1].u_pend.ctl_pend_gate_en && g_pend[1].u_pend.u_enc.group_changed_s1[group]);
+    end
+    add(flops, loaded, PEND_GROUPS + 1, g_pend[0].u_pend.ctl_pend_gate_en);
+    add(flops, loaded, PEND_GROUPS + 1, g_pend[1].u_pend.ctl_pend_gate_en);
+    add(flops, loaded, HIT_W + 1,
+        g_pend[0].u_pend.ctl_pend_gate_en && g_pend[0].u_pend.u_enc.level1_load_s2);
+    add(flops, loaded, HIT_W + 1,
+        g_pend[1].u_pend.ctl_pend_gate_en && g_pend[1].u_pend.u_enc.level1_load_s2);
+  endtask
+
+  // cell banks, hit tables, init and scrub
+  task automatic add_idstore(inout int unsigned flops, inout int unsigned loaded);
+    add(flops, loaded, 1, 1'b1);
+    add(flops, loaded, CELL_ADDR_W, u_idstore.init_busy_s1);
+    add(flops, loaded, 1, u_idstore.walk_store_row_en);
+    add(flops, loaded, 7, 1'b1);
+    add(flops, loaded, HIT_W, u_idstore.u_scrub.ctl_store_scrub_start);
+    add(flops, loaded, HIT_W,
+        u_idstore.u_scrub.ctl_store_scrub_start || u_idstore.u_scrub.read_active_s1);
+    add(flops, loaded, BANK_W + CELL_ADDR_W, u_idstore.u_scrub.row_valid_s2);
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        add_ram(flops, loaded, $bits(cell_t), CELL_DEPTH, bank_en[ctx][bank], bank_we[ctx][bank]);
+      end
+    end
+    add_ram(flops, loaded, $bits(hit_row_t), MAX_HITS, u_idstore.g_ctx[0].u_hit_table.en,
+            u_idstore.g_ctx[0].u_hit_table.we);
+    add_ram(flops, loaded, $bits(hit_row_t), MAX_HITS, u_idstore.g_ctx[1].u_hit_table.en,
+            u_idstore.g_ctx[1].u_hit_table.we);
+  endtask
+
+  // parse, commit queue and commit
+  task automatic add_ingest(inout int unsigned flops, inout int unsigned loaded);
+    add(flops, loaded, 4, 1'b1);
+    add(flops, loaded, $bits(u_ingest.u_parse.frame_cfg_s1),
+        u_ingest.u_parse.input_fire && u_ingest.u_parse.input_first);
+    add(flops, loaded, $bits(u_ingest.u_parse.word_data_s1) + 1, u_ingest.u_parse.input_fire);
+    add(flops, loaded, $bits(u_ingest.u_parse.parse_state_s1) + $bits(
+        u_ingest.u_parse.samples_left_s1) + 3 + $bits(u_ingest.u_parse.frame_complete_s1) + $bits(
+        u_ingest.u_parse.frame_parsed_s1) + $bits(u_ingest.u_parse.frame_dropped_s1) + 3 + $bits(
+        u_ingest.u_parse.write_ptr_s1), u_ingest.u_parse.word_valid_s1);
+    add(flops, loaded, $bits(u_ingest.u_parse.hit_channel_s1) + $bits(u_ingest.u_parse.hit_bin_s1
+        ) + $bits(u_ingest.u_parse.hit_start_s1) + $bits(u_ingest.u_parse.hit_words_s1),
+        u_ingest.u_parse.header_load_s1);
+    add(flops, loaded, 2, 1'b1);
+    add(flops, loaded, $bits(u_ingest.u_parse.pair_sum_s2) + $bits(u_ingest.u_parse.pair_max_s2
+        ) + 1, u_ingest.u_parse.sample_word_s1);
+    add(flops, loaded, $bits(u_ingest.u_parse.word_sum_s3) + $bits(u_ingest.u_parse.word_max_s3
+        ) + 1, u_ingest.u_parse.sample_valid_s2);
+    add(flops, loaded, $bits(u_ingest.u_parse.charge_sum_s4) + $bits(u_ingest.u_parse.peak_max_s4),
+        u_ingest.u_parse.sample_valid_s3);
+    add(flops, loaded, 2, 1'b1);
+    add(flops, loaded, 2, u_ingest.u_parse.push_s1);
+    add(flops, loaded, 2, u_ingest.u_parse.push_s2);
+    add(flops, loaded, $bits(u_ingest.u_parse.number_s2) + $bits(u_ingest.u_parse.channel_s2
+        ) + $bits(u_ingest.u_parse.bin_s2) + $bits(u_ingest.u_parse.ptr_s2),
+        u_ingest.u_parse.hit_done_s1);
+    add(flops, loaded, $bits(u_ingest.u_parse.summary_s2),
+        u_ingest.u_parse.hit_done_s1 && u_ingest.u_parse.frame_end_s1);
+    add(flops, loaded, $bits(u_ingest.u_parse.number_s3) + $bits(u_ingest.u_parse.channel_s3
+        ) + $bits(u_ingest.u_parse.bin_s3) + $bits(u_ingest.u_parse.ptr_s3),
+        u_ingest.u_parse.push_s2 && u_ingest.u_parse.hit_s2);
+    add(flops, loaded, $bits(u_ingest.u_parse.summary_s3),
+        u_ingest.u_parse.push_s2 && u_ingest.u_parse.frame_end_s2);
+    add(flops, loaded, 1, 1'b1);
+
+    add(flops, loaded, $bits(u_ingest.u_queue.write_index) + $bits(u_ingest.u_queue.read_index
+        ) + $bits(u_ingest.u_queue.count), 1'b1);
+    add_fifo(flops, loaded, $bits(u_ingest.u_queue.entries), $size(u_ingest.u_queue.entries),
+             u_ingest.u_queue.push_en);
+
+    add(flops, loaded, 7, 1'b1);
+    add(flops, loaded, $bits(u_ingest.u_commit.committed_c0), u_ingest.u_commit.commit_queue_pop);
+    add(flops, loaded, 1, u_ingest.u_commit.commit_queue_pop);
+    add(flops, loaded, $bits(u_ingest.u_commit.number_c1) + $bits(u_ingest.u_commit.row_c1) + $bits(
+        u_ingest.u_commit.bank_c1) + $bits(u_ingest.u_commit.addr_c1), u_ingest.u_commit.read_c0);
+    add(flops, loaded, $bits(u_ingest.u_commit.summary_c1),
+        u_ingest.u_commit.commit_queue_pop && u_ingest.u_commit.queue_commit_frame_end);
+    add(flops, loaded, $bits(u_ingest.u_commit.ingest_ctl_fill_summary),
+        u_ingest.u_commit.valid_c1 && u_ingest.u_commit.frame_end_c1);
+  endtask
+
+  // walk
+  task automatic add_walk(inout int unsigned flops, inout int unsigned loaded);
+    add(flops, loaded, $bits(u_walk.up_cell_s2), u_walk.slot_access && u_walk.phase_c1);
+    add(flops, loaded, 1, u_walk.phase_c2);
+    add(flops, loaded, $bits(u_walk.neighbor_cell_s3), u_walk.phase_c2);
+    add(flops, loaded, $bits(u_walk.return_cell_s3), u_walk.phase_c2 && u_walk.slot_busy);
+    add(flops, loaded, 3, 1'b1);
+    add(flops, loaded, $bits(u_walk.visited_s1), u_walk.slot_busy && u_walk.phase_c0);
+    add(flops, loaded, $bits(u_walk.next_kind_s4) + 1, 1'b1);
+    add(flops, loaded, $bits(u_walk.next_s4), u_walk.idle_start || u_walk.phase_c3);
+    add(flops, loaded, 1, 1'b1);
+    add(flops, loaded, $bits(u_walk.hit_s4), u_walk.phase_c3 && u_walk.slot_valid_s0);
+    add(flops, loaded, 1, u_walk.slot_load);
+    add(flops, loaded, $bits(u_walk.slot_hit_s0), u_walk.slot_load);
+    add(flops, loaded, $bits(u_walk.state) + $bits(u_walk.phase) + 1, 1'b1);
+    add(flops, loaded, $bits(u_walk.frame_s0), u_walk.frame_take);
+    add(flops, loaded, 5, 1'b1);
+  endtask
+
+  // walk side of emit, divider and emitter
+  task automatic add_emit(inout int unsigned flops, inout int unsigned loaded);
+    add(flops, loaded, $bits(u_emit.u_stack.walk_active) + 1 + $bits(u_emit.u_stack.frames_started),
+        1'b1);
+    add(flops, loaded, $bits(u_emit.u_stack.frame_desc), u_emit.u_stack.walk_emit_frame_start);
+    add(flops, loaded, $bits(u_emit.u_stack.walk_done), 1'b1);
+    add(flops, loaded, $bits(u_emit.u_stack.clusters),
+        u_emit.u_stack.walk_emit_frame_start || u_emit.u_stack.walk_emit_hit_valid);
+    add(flops, loaded, $bits(u_emit.u_stack.records_done),
+        u_emit.u_stack.walk_emit_frame_start || u_emit.u_stack.record_write_s4);
+    add(flops, loaded, 3, 1'b1);
+    add(flops, loaded, $bits(u_emit.u_stack.entry_s1) + $bits(u_emit.u_stack.end_cluster_s1
+        ) + $bits(u_emit.u_stack.ebuf_s1) + $bits(u_emit.u_stack.collision_s1) + $bits(
+        u_emit.u_stack.charge_s1) + $bits(u_emit.u_stack.peak_s1) + $bits(u_emit.u_stack.channel_s1
+        ) + $bits(u_emit.u_stack.bin_s1) + $bits(u_emit.u_stack.product_channel_s1) + $bits(
+        u_emit.u_stack.product_bin_s1), u_emit.u_stack.walk_emit_hit_valid);
+    add(flops, loaded, $bits(u_emit.u_stack.cluster_count) + $bits(u_emit.u_stack.cluster_charge
+        ) + $bits(u_emit.u_stack.cluster_peak) + $bits(u_emit.u_stack.cluster_channel_min) + $bits(
+        u_emit.u_stack.cluster_channel_max) + $bits(u_emit.u_stack.cluster_bin_min) + $bits(
+        u_emit.u_stack.cluster_bin_max) + 3 + $bits(u_emit.u_stack.moment_channel_lo) + $bits(
+        u_emit.u_stack.moment_bin_lo) + 4 + $bits(u_emit.u_stack.product_channel_hi_s2) + $bits(
+        u_emit.u_stack.product_bin_hi_s2), u_emit.u_stack.acc_valid_s1);
+    add(flops, loaded, $bits(u_emit.u_stack.moment_channel_hi) + $bits(u_emit.u_stack.moment_bin_hi
+        ), u_emit.u_stack.acc_valid_s2);
+    add(flops, loaded, 1, u_emit.u_stack.acc_valid_s2 && u_emit.u_stack.end_cluster_s2);
+    add(flops, loaded, 1, 1'b1);
+    add(flops, loaded, $bits(u_emit.u_stack.record_ebuf_s4) + $bits(u_emit.u_stack.record_data_s4),
+        u_emit.u_stack.div_valid);
+
+    add(flops, loaded, $bits(u_emit.u_stack.u_div.valid_s), 1'b1);
+    for (int unsigned stage = 0; stage < $bits(u_emit.u_stack.u_div.valid_s); stage++) begin
+      add(flops, loaded, ($bits(u_emit.u_stack.u_div.divisor_s) + $bits(
+          u_emit.u_stack.u_div.remainder_s) + $bits(u_emit.u_stack.u_div.bits_s)) / $bits(
+          u_emit.u_stack.u_div.valid_s), u_emit.u_stack.u_div.valid_in[stage]);
+    end
+
+    add(flops, loaded, $bits(u_emit.u_stack.u_side_fifo.write_ptr) + $bits(
+        u_emit.u_stack.u_side_fifo.read_ptr) + $bits(u_emit.u_stack.u_side_fifo.count), 1'b1);
+    add_fifo(flops, loaded, $bits(u_emit.u_stack.u_side_fifo.entries), $size(
+             u_emit.u_stack.u_side_fifo.entries), u_emit.u_stack.u_side_fifo.push);
+
+    add(flops, loaded, $bits(u_emit.u_read.u_record_fifo.write_ptr) + $bits(
+        u_emit.u_read.u_record_fifo.read_ptr) + $bits(u_emit.u_read.u_record_fifo.count), 1'b1);
+    add_fifo(flops, loaded, $bits(u_emit.u_read.u_record_fifo.entries), $size(
+             u_emit.u_read.u_record_fifo.entries), u_emit.u_read.u_record_fifo.push);
+    add(flops, loaded, $bits(u_emit.u_read.prefetch_frames) + 1 + $bits(
+        u_emit.u_read.prefetch_cluster) + 1, 1'b1);
+    add(flops, loaded, 1, u_emit.u_read.prefetch_issue);
+    add(flops, loaded, $bits(u_emit.u_read.outstanding) + $bits(u_emit.u_read.beat_index) + 2,
+        1'b1);
+    add(flops, loaded, 1 + $bits(u_emit.u_read.beat_side_s1), u_emit.u_read.issue_any);
+    add(flops, loaded, $bits(u_emit.u_read.beat_word_s1),
+        u_emit.u_read.issue_record || u_emit.u_read.issue_frame);
+
+    add(flops, loaded, 2, 1'b1);
+    add(flops, loaded, $bits(u_emit.u_axis.out_beat), u_emit.u_axis.out_load);
+    add(flops, loaded, 2, 1'b1);
+    add(flops, loaded, $bits(u_emit.u_axis.emit_ctl_frame_ebuf) + $bits(
+        u_emit.u_axis.emit_ctl_frame_slot) + 1, u_emit.u_axis.taken);
+    add(flops, loaded, $bits(u_emit.u_axis.u_skid_fifo.write_ptr) + $bits(
+        u_emit.u_axis.u_skid_fifo.read_ptr) + $bits(u_emit.u_axis.u_skid_fifo.count), 1'b1);
+    add_fifo(flops, loaded, $bits(u_emit.u_axis.u_skid_fifo.entries), $size(
+             u_emit.u_axis.u_skid_fifo.entries), u_emit.u_axis.u_skid_fifo.push);
+
+    for (int unsigned ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
+      add_ram(flops, loaded, $bits(u_emit.g_ebuf[0].u_record.rdata), MAX_HITS,
+              ebuf == 0 ? u_emit.g_ebuf[0].u_record.en : u_emit.g_ebuf[1].u_record.en,
+              ebuf == 0 ? u_emit.g_ebuf[0].u_record.we : u_emit.g_ebuf[1].u_record.we);
+    end
+  endtask
+
+
+
+  // sequencing and registers
+  task automatic add_ctl(inout int unsigned flops, inout int unsigned loaded);
+    add(flops, loaded, 1 + $bits(u_ctl.ctx_state_s1) + $bits(u_ctl.settle_count_s1), 1'b1);
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      add(flops, loaded, $bits(u_ctl.frame_desc_s1) / NUM_CTX + $bits(u_ctl.scrub_rows_s1
+          ) / NUM_CTX, u_ctl.ingest_ctl_fill_done && (u_ctl.fill_ctx_s0 == 1'(ctx)));
+    end
+    add(flops, loaded, $bits(u_ctl.scrub_wait_s1) + 2, 1'b1);
+    add(flops, loaded, 1 + HIT_COUNT_W, u_ctl.scrub_start_s0);
+    add(flops, loaded, $bits(u_ctl.ctl_pend_clear_all_s1) + 1, 1'b1);
+    add(flops, loaded, $bits(u_ctl.fill_seq_s1) + $bits(u_ctl.fill_slot_s1) + 1,
+        u_ctl.ingest_ctl_fill_done);
+    add(flops, loaded, 1, u_ctl.walk_ctl_frame_take);
+    add(flops, loaded, $bits(u_ctl.ebuf_busy_s1) + 1, 1'b1);
+    add(flops, loaded, $bits(u_ctl.ctl_walk_frame_s1), u_ctl.walk_load_s0);
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      add(flops, loaded, $bits(u_ctl.drain_count_s1) / NUM_CTX,
+          u_ctl.walk_ctl_frame_take || u_ctl.ctx_state_s1[ctx].name() == "CTX_WALK");
+    end
+
+    add(flops, loaded, $bits(u_ctl.u_regs.read_data_s1) + 1, u_ctl.u_regs.capture_s0);
+    add(flops, loaded, $bits(u_ctl.u_regs.ctrl_s1), 1'b1);
+    for (int unsigned counter = 0; counter < $bits(u_ctl.u_regs.count_en_s0); counter++) begin
+      add(flops, loaded, $bits(u_ctl.u_regs.count_s1) / $bits(u_ctl.u_regs.count_en_s0),
+          u_ctl.u_regs.count_en_s0[counter]);
+    end
+    add(flops, loaded, $bits(u_ctl.u_regs.drain_last_s1), u_ctl.u_regs.walk_regs_drain_valid);
+    add(flops, loaded, $bits(u_ctl.u_regs.drain_max_s1), u_ctl.u_regs.drain_max_en_s0);
+  endtask
+
+  // enabled flop bits of this cycle, sampled mid-cycle
+  always @(negedge clk) begin
+    int unsigned flops;
+    int unsigned loaded;
+    if (rst_sync_n) begin
+      flops  = 0;
+      loaded = 0;
+      add(flops, loaded, 2, 1'b1);
+      add_pend(flops, loaded);
+      add_idstore(flops, loaded);
+      add_ingest(flops, loaded);
+      add_walk(flops, loaded);
+      add_emit(flops, loaded);
+      add_ctl(flops, loaded);
+      common_bits = flops;
+      common_loaded_sum += longint'(loaded);
+      cycles++;
+    end
+  end
+
+  // Accesses of a frame are added once its fill or walk has ended, so a frame cut short by a
+  // reset is left out. The walk release cycle already belongs to the next frame.
+  always @(negedge clk) begin
+    if (!rst_sync_n) begin
+      fill_frame_accesses = 0;
+      fill_frame_hits = 0;
+      walk_frame_accesses = 0;
+      walk_frame_hits = 0;
+    end else begin
+      if (walk_ctl_release) begin
+        walk_accesses += walk_frame_accesses;
+        walk_hits += walk_frame_hits;
+        walk_frame_accesses = 0;
+        walk_frame_hits = 0;
+      end
+      fill_frame_accesses += longint'($countones(u_idstore.fill_cell_req));
+      walk_frame_accesses += longint'($countones(u_idstore.walk_cell_req));
+      fill_frame_hits += longint'(ingest_store_row_en);
+      walk_frame_hits += longint'(walk_pend_clear_en != '0);
+      if (ingest_ctl_fill_done) begin
+        fill_accesses += fill_frame_accesses;
+        fill_hits += fill_frame_hits;
+        fill_frame_accesses = 0;
+        fill_frame_hits = 0;
+      end
+    end
+  end
+
+  // the payload path exists only in F, so its names are resolved in a block of its own
+  if (BUILD == BUILD_F) begin : g_payload
+
+    task automatic add_ingest_payload(inout int unsigned flops, inout int unsigned loaded);
+      add(flops, loaded, $bits(u_ingest.u_parse.frame_slot_s1), u_ingest.u_parse.word_valid_s1);
+      add(flops, loaded, SLOT_W + SLOT_ADDR_W + AXIS_IN_W, u_ingest.u_parse.payload_write_s1);
+      add(flops, loaded, $bits(payload_ptr_t), u_ingest.u_commit.read_c0);
+    endtask
+
+    // ID stack and payload read walker, F only
+    task automatic add_emit_payload(inout int unsigned flops, inout int unsigned loaded);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.stack_top) + $bits(
+          u_emit.u_stack.g_idstack.header_addr) + $bits(u_emit.u_stack.g_idstack.first_length),
+          u_emit.u_stack.walk_emit_frame_end || u_emit.u_stack.walk_emit_hit_valid);
+      add(flops, loaded, 3, 1'b1);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.hit_ebuf_s1) + $bits(
+          u_emit.u_stack.g_idstack.hit_addr_s1) + $bits(u_emit.u_stack.g_idstack.hit_data_s1),
+          u_emit.u_stack.walk_emit_hit_valid);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.header_ebuf_s1) + $bits(
+          u_emit.u_stack.g_idstack.header_addr_s1) + $bits(u_emit.u_stack.g_idstack.header_data_s1),
+          u_emit.u_stack.walk_emit_hit_valid && u_emit.u_stack.walk_emit_hit.end_first);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.header_ebuf_s2) + $bits(
+          u_emit.u_stack.g_idstack.header_addr_s2) + $bits(u_emit.u_stack.g_idstack.header_data_s2),
+          u_emit.u_stack.g_idstack.header_write_s1);
+      add(flops, loaded, $bits(u_emit.u_stack.headers_done) + $bits(u_emit.u_stack.entries_written),
+          u_emit.u_stack.walk_emit_frame_start || u_emit.u_stack.g_idstack.hit_write_s1
+          || u_emit.u_stack.g_idstack.header_write_s2);
+
+      add(flops, loaded, $bits(u_emit.u_read.g_walker.walker_state) + $bits(
+          u_emit.u_read.g_walker.walker_frames) + $bits(u_emit.u_read.g_walker.walker_cluster
+          ) + $bits(u_emit.u_read.g_walker.walker_header) + $bits(u_emit.u_read.g_walker.walker_addr
+          ) + $bits(u_emit.u_read.g_walker.walker_next) + $bits(u_emit.u_read.g_walker.walker_left
+          ) + 5, 1'b1);
+      add(flops, loaded, $bits(u_emit.u_read.u_item_fifo.write_ptr) + $bits(
+          u_emit.u_read.u_item_fifo.read_ptr) + $bits(u_emit.u_read.u_item_fifo.count), 1'b1);
+      add_fifo(flops, loaded, $bits(u_emit.u_read.u_item_fifo.entries), $size(
+               u_emit.u_read.u_item_fifo.entries), u_emit.u_read.u_item_fifo.push);
+
+      add_ram(flops, loaded, $bits(u_emit.g_ebuf[0].g_idstack.u_idstack.rdata), STACK_DEPTH,
+              u_emit.g_ebuf[0].g_idstack.u_idstack.en, u_emit.g_ebuf[0].g_idstack.u_idstack.we);
+      add_ram(flops, loaded, $bits(u_emit.g_ebuf[1].g_idstack.u_idstack.rdata), STACK_DEPTH,
+              u_emit.g_ebuf[1].g_idstack.u_idstack.en, u_emit.g_ebuf[1].g_idstack.u_idstack.we);
+    endtask
+
+    // payload slots and pointer tables, F only
+    // from the top-level requests, because hrl_hitbuf is not part of the S file list
+    task automatic add_hitbuf(inout int unsigned flops, inout int unsigned loaded);
+      add(flops, loaded, SLOT_W, emit_hitbuf_word_en);
+      add(flops, loaded, $bits(u_ctl.slot_busy_s1) + $bits(u_ctl.g_slots.parse_slot_s1) + 1, 1'b1);
+      add(flops, loaded, 1, walk_store_row_en);
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        add_ram(flops, loaded, AXIS_IN_W, SLOT_WORDS,
+                emit_hitbuf_word_en && emit_hitbuf_word_slot == SLOT_W'(slot), 1'b0);
+      end
+      for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+        add_ram(flops, loaded, $bits(payload_ptr_t), MAX_HITS,
+                walk_store_row_en && walk_store_row_ctx == 1'(ctx), 1'b0);
+      end
+    endtask
+
+    always @(negedge clk) begin
+      int unsigned flops;
+      int unsigned loaded;
+      if (rst_sync_n) begin
+        flops  = 0;
+        loaded = 0;
+        add_ingest_payload(flops, loaded);
+        add_emit_payload(flops, loaded);
+        add_hitbuf(flops, loaded);
+        build_bits = flops;
+        build_loaded_sum += longint'(loaded);
+      end
+    end
+  end else begin : g_summary
+
+    always @(negedge clk) begin
+      int unsigned flops;
+      int unsigned loaded;
+      if (rst_sync_n) begin
+        flops  = 0;
+        loaded = 0;
+        add(flops, loaded, $bits(u_emit.u_read.g_counter.counter_state) + $bits(
+            u_emit.u_read.g_counter.counter_frames) + $bits(u_emit.u_read.g_counter.counter_cluster
+            ), 1'b1);
+        build_bits = flops;
+        build_loaded_sum += longint'(loaded);
+      end
+    end
+
+  end
+
+  initial begin
+    common_bits = 0;
+    common_loaded_sum = 0;
+    build_bits = 0;
+    build_loaded_sum = 0;
+    cycles = 0;
+    fill_accesses = 0;
+    fill_hits = 0;
+    walk_accesses = 0;
+    walk_hits = 0;
+  end
+
+  final begin
+    string case_path;
+    string case_name;
+    real fraction;
+    real average_bits;
+    real fill_ratio;
+    real walk_ratio;
+    int unsigned total_bits;
+    longint unsigned loaded_sum;
+    string accesses;
+    if (!$value$plusargs("case=%s", case_path)) begin
+      case_path = "unnamed";
+    end
+    case_name = case_path;
+    for (int index = case_path.len() - 1; index >= 0; index--) begin
+      if (case_path[index] == "/") begin
+        case_name = case_path.substr(index + 1, case_path.len() - 1);
+        break;
+      end
+    end
+    total_bits = common_bits + build_bits;
+    loaded_sum = common_loaded_sum + build_loaded_sum;
+    average_bits = (cycles == 0) ? 0.0 : real'(loaded_sum) / real'(cycles);
+    fraction = (total_bits == 0) ? 0.0 : 100.0 * average_bits / real'(total_bits);
+    fill_ratio = (fill_hits == 0) ? 0.0 : real'(fill_accesses) / real'(fill_hits);
+    walk_ratio = (walk_hits == 0) ? 0.0 : real'(walk_accesses) / real'(walk_hits);
+    accesses = $sformatf("cell accesses per hit fill %0.2f walk %0.2f", fill_ratio, walk_ratio);
+    $display("power %s: enabled-flop fraction %0.2f%% (%0.0f/%0d), %s", case_name, fraction,
+             average_bits, total_bits, accesses);
+  end
+
+endmodule
+
+bind hrl_top hrl_power_checker #(
+    .BUILD(BUILD)
+) u_power_checker (
+    .clk                  (clk),
+    .rst_sync_n           (rst_sync_n),
+    .ingest_store_row_en  (ingest_store_row_en),
+    .ingest_ctl_fill_done (ingest_ctl_fill_done),
+    .walk_ctl_release     (walk_ctl_release),
+    .walk_pend_clear_en   (walk_pend_clear_en),
+    .emit_hitbuf_word_en  (emit_hitbuf_word_en),
+    .emit_hitbuf_word_slot(emit_hitbuf_word_slot),
+    .walk_store_row_en    (walk_store_row_en),
+    .walk_store_row_ctx   (walk_store_row_ctx)
+);
