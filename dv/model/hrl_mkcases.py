@@ -40,18 +40,24 @@ def main():
     args = parser.parse_args()
 
     cases = load_cases()
+    available = [name for name in cases.CASES
+                 if cases.BUILD_ONLY.get(name, args.build) == args.build]
     if args.list:
-        for name in cases.CASES:
+        for name in available:
             suffix = " long" if name in cases.LONG_CASES else ""
             print(f"{name}{suffix}")
         return 0
 
     if args.out is None:
         parser.error("--out is required unless --list is given")
-    names = args.names or list(cases.CASES)
+    names = args.names or available
     unknown = [name for name in names if name not in cases.CASES]
     if unknown:
         parser.error(f"unknown case: {' '.join(unknown)}")
+    skipped = [name for name in names if name not in available]
+    for name in skipped:
+        print(f"{name}: not a build {args.build} case, skipped")
+    names = [name for name in names if name in available]
 
     for name in names:
         beats = write_case(name, cases.CASES[name], args.build, args.out)

@@ -116,6 +116,23 @@ class Epoch:
     pass
 
 
+@dataclass(frozen=True)
+class Traffic:
+    gap: int
+    stall: int
+
+
+@dataclass(frozen=True)
+class Stall:
+    cycles: int
+
+
+@dataclass(frozen=True)
+class Throughput:
+    beats: int
+    max_cycles: int
+
+
 class Stimulus:
     """Ordered list of stimulus items, built by the test cases."""
 
@@ -159,6 +176,18 @@ class Stimulus:
     def epoch(self):
         self.items.append(Epoch())
         self._reset_pending = False
+
+    def traffic(self, gap, stall):
+        """Input gap and output stall in percent from here to the epoch end."""
+        self.items.append(Traffic(gap, stall))
+
+    def stall(self, cycles):
+        self._check_no_reset("output stall")
+        self.items.append(Stall(cycles))
+
+    def throughput(self, beats, max_cycles):
+        self._check_no_reset("throughput check")
+        self.items.append(Throughput(beats, max_cycles))
 
     def _check_no_reset(self, what):
         # lines between X and P may be skipped, so only beats may go there
@@ -584,6 +613,8 @@ class Model:
         elif isinstance(item, ErrorRead):
             if is_mapped(item.addr):
                 raise ValueError(f"error read of mapped address {item.addr:03x}")
+        elif isinstance(item, (Traffic, Stall, Throughput)):
+            pass
         elif isinstance(item, Reset):
             self.reset_mark = (item, self.beats_in, len(self.beats_out),
                                len(self.frame_results))
@@ -673,6 +704,12 @@ def format_stimulus(items):
             lines.append(f"X {item.mode} {item.count}")
         elif isinstance(item, Epoch):
             lines.append("P")
+        elif isinstance(item, Traffic):
+            lines.append(f"G {item.gap} {item.stall}")
+        elif isinstance(item, Stall):
+            lines.append(f"S {item.cycles}")
+        elif isinstance(item, Throughput):
+            lines.append(f"T {item.beats} {item.max_cycles}")
     return "\n".join(lines) + "\n"
 
 
@@ -710,6 +747,12 @@ def parse_stimulus(text):
             items.append(Reset(fields[1], int(fields[2])))
         elif kind == "P":
             items.append(Epoch())
+        elif kind == "G":
+            items.append(Traffic(int(fields[1]), int(fields[2])))
+        elif kind == "S":
+            items.append(Stall(int(fields[1])))
+        elif kind == "T":
+            items.append(Throughput(int(fields[1]), int(fields[2])))
         else:
             raise ValueError(f"unknown stimulus line: {line}")
     return items

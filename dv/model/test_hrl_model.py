@@ -465,3 +465,25 @@ def test_generator_shapes():
     assert ((words[0] >> 48) & 0xFFF) >> 3 == 33
     assert (words[0] >> 24) & 0x1F == 13
     assert words[-1] >> 16 == 0
+
+
+def test_stimulus_lines_round_trip():
+    stim = hrl_model.Stimulus()
+    stim.traffic(90, 5)
+    stim.throughput(2, 10)
+    stim.beats([(0x1234, False), (0, True)])
+    stim.stall(5000)
+    stim.write(hrl_model.REG_CTRL, 3, 0x1)
+    stim.quiesce()
+    stim.read(hrl_model.REG_CTRL)
+    stim.error(0x100)
+    stim.reset("FILL", 0)
+    stim.beats([(0, True)])
+    stim.epoch()
+    Model(BUILD_S).run(stim.items)
+    text = hrl_model.format_stimulus(stim.items)
+    assert text.splitlines() == [
+        "G 90 5", "T 2 10", "D 0000000000001234 0", "D 0000000000000000 1",
+        "S 5000", "W 008 00000003 1", "Q", "R 008 00000003 ffffffff", "E 100",
+        "X FILL 0", "D 0000000000000000 1", "P"]
+    assert hrl_model.format_stimulus(hrl_model.parse_stimulus(text)) == text

@@ -4,13 +4,14 @@ import random
 
 import hrl_frames as frames
 from hrl_frames import MAX_HITS, frame_of, make_hit, make_hits, null_frame
-from hrl_model import (MASK32, REG_ABORTS, REG_CLUSTERS, REG_COLLISIONS,
+from hrl_model import (MASK32, process_frame, REG_ABORTS, REG_CLUSTERS, REG_COLLISIONS,
                        REG_CTRL, REG_DRAIN_LAST, REG_DRAIN_MAX,
                        REG_FRAMES_IN, REG_FRAMES_OUT, REG_HITS_ACCEPTED,
                        REG_HITS_DROPPED, REG_ID, REG_OVERFLOWS, REG_STATUS,
                        REG_VERSION, Stimulus)
 
 CASES = {}
+BUILD_ONLY = {}
 LONG_CASES = {"random_mix", "corners", "sequence_wrap"}
 
 ALL_REGISTERS = (REG_ID, REG_VERSION, REG_CTRL, REG_STATUS, REG_FRAMES_IN,
@@ -24,6 +25,13 @@ POLICY_DROP = 1 << 8
 def case(function):
     CASES[function.__name__] = function
     return function
+
+
+def only(build):
+    def register(function):
+        BUILD_ONLY[function.__name__] = build
+        return case(function)
+    return register
 
 
 def check_registers(stim):
@@ -249,6 +257,16 @@ def format_errors(rng):
     for count in (0, 29, 31):
         hit = frames.with_count(make_hit(rng, (50, 20), count=28), count)
         errors.append(frame_of(good(5) + [hit] + good(3)))
+
+    # false header after a bad count
+    for count in (0, 29):
+        bad = frames.with_count(make_hit(rng, (52, 24)), count)
+        false_hit = make_hit(rng, (53, 25), count=4)
+        frame = frame_of(good(3))
+        frame.add_word(bad.header())
+        frame.add_hit(false_hit)
+        frame.add_hits(good(3))
+        errors.append(frame)
 
     # tlast on the header word
     errors.append(frames.header_with_tlast(good(4), rng))
@@ -574,3 +592,106 @@ def scrub_after(rng):
 @case
 def reset_scrub(build):
     return reset_case(16, "SCRUB", 0, scrub_before, scrub_after)
+
+
+@case
+def double_abort(build):
+    rng = random.Random(21)
+    stim = Stimulus()
+    for _ in range(3):
+        stim.frame(normal_frame(rng, 40))
+        for count, word_type in ((600, 0x2), (3, 0x7), (2, 0xE)):
+            hits = make_hits(rng, frames.mixed_cells(rng, count))
+            stim.frame(frames.reserved_type(hits, [], word_type, rng))
+        stim.frame(normal_frame(rng, 100))
+    check_registers(stim)
+    return stim
+
+
+def fifteen_sample_frame(rng, cells):
+    return frame_of(make_hits(rng, cells, count=15))
+
+
+@only("S")
+def throughput_s(build):
+    rng = random.Random(22)
+    stim = Stimulus()
+    stim.traffic(0, 0)
+    # A frame's hits wait for the walk of the frame two back, so a frame larger
+    # than the next one stalls the input. Sizes rise to keep the input unstalled.
+    sizes = sorted(rng.randint(64, 256) for _ in range(20))
+    group = [fifteen_sample_frame(rng, frames.mixed_cells(rng, size)) for size in sizes]
+    beats = sum(len(frame.beats()) for frame in group)
+    stim.throughput(beats, beats + 64)
+    stim.frames(group)
+    check_registers(stim)
+    return stim
+
+
+def output_beats_f(frame):
+    """W + 2C + 2 of a frame sent at shift 0 under the keep policy."""
+    result = process_frame(frame.beats(), 0, False, 0)
+    words = sum(len(hit.words) for hit in result.hits)
+    return words + 2 * len(result.clusters) + 2
+
+
+@only("F")
+def throughput_f(build):
+    rng = random.Random(23)
+    stim = Stimulus()
+    stim.traffic(0, 0)
+    count = 256
+    groups = {
+        "end": lambda track: [make_hit(rng, cell, count=15) for cell in track],
+        "middle": lambda track: frames.entry_at(rng, track, count // 2, count=15),
+        "scattered": lambda track: make_hits(
+            rng, frames.scattered_singletons(rng, count), count=15),
+    }
+    for build_hits in groups.values():
+        group = []
+        for _ in range(6):
+            track = frames.straight_track(0, rng.randrange(64), count)
+            group.append(frame_of(build_hits(track)))
+        beats = sum(len(frame.beats()) for frame in group)
+        bound = sum(output_beats_f(frame) for frame in group) + 64
+        stim.quiesce()
+        stim.throughput(beats, bound)
+        stim.frames(group)
+    check_registers(stim)
+    return stim
+
+
+@case
+def stall_long(build):
+    rng = random.Random(24)
+    stim = Stimulus()
+    stim.traffic(0, 0)
+    for index in range(12):
+        stim.frame(fifteen_sample_frame(rng, frames.mixed_cells(rng, rng.randint(50, 400))))
+        if index % 3 == 1:
+            stim.stall(5000)
+    check_registers(stim)
+    return stim
+
+
+def power_case(seed, gap, words):
+    rng = random.Random(seed)
+    stim = Stimulus()
+    stim.traffic(gap, 0)
+    sent = 0
+    while sent < words:
+        frame = normal_frame(rng, rng.randint(50, 300))
+        sent += len(frame.beats())
+        stim.frame(frame)
+    check_registers(stim)
+    return stim
+
+
+@case
+def power_low(build):
+    return power_case(25, 90, 20000)
+
+
+@case
+def power_full(build):
+    return power_case(26, 0, 20000)
