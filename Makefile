@@ -31,19 +31,16 @@ TB_SOURCES := $(wildcard dv/tb/*.sv dv/checkers/*.sv)
 # hrl_hitbuf is not part of build S, so its checker has nothing to bind to
 CHECKERS_F := $(wildcard dv/checkers/*.sv)
 CHECKERS_S := $(filter-out %/hrl_hitbuf_checker.sv,$(CHECKERS_F))
-MODEL_SOURCES := $(wildcard dv/model/*.py dv/tests/cases/*.py)
 
-# SYMRSVDWORD: the frame record field `abort` only clashes with a C++ name, which Verilator renames.
 VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique -Wno-SYMRSVDWORD \
+	--x-initial unique --x-assign unique \
 	-j $(JOBS) --top-module hrl_tb -o Vhrl_tb
 
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 LIBERTY_FILES = $(LIBERTY_DIR)/fakeram7_2048x39.lib $(LIBERTY_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
 .PHONY: all lint test elab tools cases sims runs labels pytest walk-unit covers figures summary clean \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS)) \
-	$(addprefix run-,$(BUILDS))
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS))
 
 all: lint test elab
 

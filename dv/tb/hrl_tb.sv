@@ -20,7 +20,10 @@ module hrl_tb #(
     ITEM_READ,
     ITEM_ERROR,
     ITEM_RESET,
-    ITEM_EPOCH
+    ITEM_EPOCH,
+    ITEM_SHAPE,
+    ITEM_STALL,
+    ITEM_THROUGHPUT
   } item_kind_e;
 
   typedef enum {
@@ -42,6 +45,7 @@ module hrl_tb #(
     logic [3:0]  strb;
     trigger_e    trigger;
     int unsigned count;
+    int unsigned limit;
   } stim_item_t;
 
   // dut ports
@@ -96,18 +100,22 @@ module hrl_tb #(
   string                       case_name;
   string                       out_path;
   int unsigned                 seed = 1;
-  int unsigned                 gap_percent = 20;
-  int unsigned                 stall_percent = 30;
+  int unsigned                 default_gap_percent = 20;
+  int unsigned                 default_stall_percent = 30;
+  int unsigned                 gap_percent;
+  int unsigned                 stall_percent;
   int unsigned                 stall_burst = 0;
   int unsigned                 stall_left = 0;
+  longint unsigned             stall_until = 0;
+  bit                          shaped = 0;
   longint unsigned             watchdog_cycles = 50000;
   longint unsigned             max_cycles = 20_000_000;
 
   // stimulus and expected beats, flat with one start index per epoch
-  stim_item_t                  stim                    [$];
-  logic            [OUT_W-1:0] expected_data           [$];
-  logic                        expected_last           [$];
-  int                          expected_epoch_start    [$];
+  stim_item_t                  stim                       [$];
+  logic            [OUT_W-1:0] expected_data              [$];
+  logic                        expected_last              [$];
+  int                          expected_epoch_start       [$];
   int                          out_fd;
 
   // shared state
@@ -128,6 +136,12 @@ module hrl_tb #(
   int unsigned                 trigger_count;
   int unsigned                 trigger_in_base;
   int unsigned                 trigger_out_base;
+
+  // throughput window opened by a T line
+  int unsigned                 window_beats = 0;
+  int unsigned                 window_left = 0;
+  int unsigned                 window_bound;
+  realtime                     window_start;
 
   // sequencer progress
   int                          in_epoch = 0;
@@ -201,6 +215,20 @@ module hrl_tb #(
           endcase
         end
         "P": item.kind = ITEM_EPOCH;
+        "G": begin
+          if ($sscanf(text, "G %d %d", item.count, item.limit) != 2)
+            fail($sformatf("stim line %0d", line_number));
+          item.kind = ITEM_SHAPE;
+        end
+        "S": begin
+          if ($sscanf(text, "S %d", item.count) != 1) fail($sformatf("stim line %0d", line_number));
+          item.kind = ITEM_STALL;
+        end
+        "T": begin
+          if ($sscanf(text, "T %d %d", item.count, item.limit) != 2)
+            fail($sformatf("stim line %0d", line_number));
+          item.kind = ITEM_THROUGHPUT;
+        end
         default: fail($sformatf("stim line %0d: unknown item", line_number));
       endcase
       stim.push_back(item);
@@ -324,9 +352,10 @@ module hrl_tb #(
     end
 
     // a long stall now and then fills the payload slots and emission buffers
-    if (stall_left == 0 && stall_burst != 0 && $urandom_range(999) == 0) stall_left = stall_burst;
+    if (stall_left == 0 && stall_burst != 0 && !shaped && $urandom_range(999) == 0)
+      stall_left = stall_burst;
     if (stall_left != 0) stall_left--;
-    m_axis_tready <= stall_left == 0 && !chance(stall_percent);
+    m_axis_tready <= stall_left == 0 && cycle >= stall_until && !chance(stall_percent);
 
     if (!finished && cycle - last_activity_cycle > watchdog_cycles)
       fail($sformatf(
@@ -387,6 +416,21 @@ module hrl_tb #(
     return resets_fired != generation;
   endfunction
 
+  // cycles from the first to the last accept of the window, both included
+  function automatic void count_window_beat();
+    int unsigned cycles;
+    if (window_left == window_beats) window_start = $realtime;
+    window_left--;
+    if (window_left == 0) begin
+      cycles = int'(($realtime - window_start) / CLOCK_PERIOD) + 1;
+      $display("throughput %s: %0d beats in %0d cycles, bound %0d", case_name, window_beats,
+               cycles, window_bound);
+      if (cycles > window_bound)
+        fail($sformatf(
+             "throughput: %0d beats in %0d cycles, bound %0d", window_beats, cycles, window_bound));
+    end
+  endfunction
+
   task automatic send_beat(input logic [63:0] data, input logic last, input bit no_gap,
                            input int unsigned generation);
     while (!no_gap && chance(
@@ -407,6 +451,7 @@ module hrl_tb #(
       end
     end while (!seen_in_beat);
     in_beats_epoch++;
+    if (window_left != 0) count_window_beat();
     if (last) in_frames++;
   endtask
 
@@ -485,7 +530,7 @@ module hrl_tb #(
     bit error;
     bit aborted;
     case (item.kind)
-      ITEM_BEAT: send_beat(item.data, item.last, in_beats_epoch == 0, generation);
+      ITEM_BEAT:  send_beat(item.data, item.last, in_beats_epoch == 0, generation);
       ITEM_WRITE: begin
         apb_transfer(1'b1, item.addr, item.value, item.strb, rdata, error, aborted);
         if (!aborted && error != !apb_mapped(item.addr))
@@ -530,7 +575,19 @@ module hrl_tb #(
         trigger_out_base = out_beats;
         trigger_armed = 1'b1;
       end
-      default:   ;
+      ITEM_SHAPE: begin
+        gap_percent   = item.count;
+        stall_percent = item.limit;
+        shaped        = 1'b1;
+      end
+      ITEM_STALL: stall_until = cycle + longint'(item.count);
+      ITEM_THROUGHPUT: begin
+        if (window_left != 0) fail($sformatf("stim line %0d: T inside a T window", item.line));
+        window_beats = item.count;
+        window_left  = item.count;
+        window_bound = item.limit;
+      end
+      default:    ;
     endcase
   endtask
 
@@ -549,8 +606,10 @@ module hrl_tb #(
     end
     if (!$value$plusargs("out=%s", out_path)) out_path = {case_dir, "/out.txt"};
     void'($value$plusargs("seed=%d", seed));
-    void'($value$plusargs("gap=%d", gap_percent));
-    void'($value$plusargs("stall=%d", stall_percent));
+    void'($value$plusargs("gap=%d", default_gap_percent));
+    void'($value$plusargs("stall=%d", default_stall_percent));
+    gap_percent   = default_gap_percent;
+    stall_percent = default_stall_percent;
     void'($value$plusargs("stall_burst=%d", stall_burst));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -582,18 +641,24 @@ module hrl_tb #(
       if (stim[i].kind == ITEM_EPOCH) begin
         if (!epoch_cut(generation) && !trigger_armed)
           fail($sformatf("stim line %0d: P without a preceding X", stim[i].line));
-        wait (epoch_cut(generation));
+        wait (resets_fired != generation);
         wait (!cut);
         @(posedge clk);
         generation = resets_fired;
         in_epoch++;
         in_frames = 0;
+        gap_percent = default_gap_percent;
+        stall_percent = default_stall_percent;
+        shaped = 1'b0;
+        if (window_left != 0)
+          fail($sformatf("stim line %0d: T window cut by a reset", stim[i].line));
         in_beats_epoch = 0;
       end else if (!epoch_cut(generation)) begin
         run_item(stim[i], generation);
       end
     end
     if (trigger_armed) fail("X without a following P");
+    if (window_left != 0) fail("T window not filled by the stimulus");
     s_axis_tvalid <= 1'b0;
 
     while (out_index < expected_beats(out_epoch) || out_epoch != in_epoch) @(posedge clk);
