@@ -5,6 +5,7 @@ module hrl_ctl
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_sync_ready,
 
     // ingest
     output logic          ctl_ingest_enable,
@@ -463,6 +464,7 @@ module hrl_ctl
   ) u_regs (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .rst_sync_ready             (rst_sync_ready),
       .psel                       (psel),
       .penable                    (penable),
       .pwrite                     (pwrite),

@@ -37,6 +37,7 @@ module hrl_top
 );
 
   logic rst_sync_n;
+  logic rst_sync_ready;
 
   // ingest and ctl
   logic ctl_ingest_enable;
@@ -121,9 +122,10 @@ module hrl_top
 
   // reset
   hrl_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rst_sync_n    (rst_sync_n),
+      .rst_sync_ready(rst_sync_ready)
   );
 
   // ingest
@@ -326,6 +328,7 @@ module hrl_top
   ) u_ctl (
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
+      .rst_sync_ready            (rst_sync_ready),
       .ctl_ingest_enable         (ctl_ingest_enable),
       .ctl_ingest_cfg            (ctl_ingest_cfg),
       .ctl_ingest_slot_free      (ctl_ingest_slot_free),
