@@ -269,9 +269,12 @@ module hrl_emit_read
               walker_state <= WALKER_SECOND;
             end
           end
+          // two encodings are unused and lead back to idle
+          /* verilator coverage_off */
           default: begin
             walker_state <= WALKER_IDLE;
           end
+          /* verilator coverage_on */
         endcase
       end
     end
@@ -335,9 +338,6 @@ module hrl_emit_read
             end else if (cluster_push) begin
               counter_cluster <= counter_cluster + 1'b1;
             end
-          end
-          default: begin
-            counter_state <= COUNTER_IDLE;
           end
         endcase
       end

@@ -178,7 +178,7 @@ module hrl_emit_stack
       for (int ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
         if (walk_emit_frame_start && walk_emit_frame.ebuf == 1'(ebuf)) begin
           walk_done[ebuf]    <= walk_emit_frame_end && !any_active_s0;
-          clusters[ebuf]     <= (entry_here_s0[ebuf] && !any_active_s0) ? HIT_COUNT_W'(1) : '0;
+          clusters[ebuf]     <= '0;
           records_done[ebuf] <= '0;
         end else begin
           if (walk_emit_frame_end && event_ebuf_s0 == 1'(ebuf)) begin
