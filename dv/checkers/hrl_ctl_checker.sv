@@ -80,7 +80,10 @@ module hrl_ctl_checker
   logic [HIT_COUNT_W-1:0] ctx_walk_hits[NUM_CTX];
 
   logic checks_armed;
-  bit clocked;
+  // verilator lint_off PROCASSINIT
+  // the initializer must hold before any process runs at time zero, which an initial block does not
+  bit clocked = 1'b0;
+  // verilator lint_on PROCASSINIT
   logic checks_on;
   logic prior_fill_req;
   logic [NUM_CTX-1:0] prior_clear_all;
@@ -110,10 +113,6 @@ module hrl_ctl_checker
     end else begin
       checks_armed <= 1'b1;
     end
-  end
-
-  initial begin
-    clocked = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -362,17 +361,20 @@ module hrl_ctl_checker
   assert_apb_error_only_in_access :
   assert property (@(posedge clk) disable iff (!checks_on) pslverr |-> psel && penable);
 
-  // pready is the synchronized reset itself, so it is checked without a clock
+  // pready is compared with the reset net without a clock, so that no clocked property samples
+  // the reset. Both power up random, so the check starts at the first edge.
   always_comb begin
-    if (!rst_n) begin
-      assert_apb_ready_in_reset : assert (!pready);
-    end else if (psel && penable) begin
-      assert_apb_ready : assert (pready);
-    end
-    if (pslverr) begin
-      assert_apb_error_in_access : assert (psel && penable && rst_n);
-      if (!pwrite) begin
-        assert_apb_error_reads_zero : assert (prdata == '0);
+    if (clocked) begin
+      if (!rst_n) begin
+        assert_apb_ready_in_reset : assert (!pready);
+      end else if (psel && penable) begin
+        assert_apb_ready : assert (pready);
+      end
+      if (pslverr) begin
+        assert_apb_error_in_access : assert (psel && penable && rst_n);
+        if (!pwrite) begin
+          assert_apb_error_reads_zero : assert (prdata == '0);
+        end
       end
     end
   end

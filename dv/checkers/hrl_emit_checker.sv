@@ -58,6 +58,7 @@ module hrl_emit_checker
     input logic                                        div_in_valid,
     input logic [                 1:0][DIVIDEND_W-1:0] div_in_dividend,
     input logic [CLUSTER_CHARGE_W-1:0]                 div_in_divisor,
+    input logic                                        div_charge_zero,
     input logic                                        div_out_valid,
     input logic [                 1:0][QUOTIENT_W-1:0] div_out_quotient
 );
@@ -167,8 +168,11 @@ module hrl_emit_checker
   else $error("emit: hit events closer than one walk slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_emit_hit_valid || walk_emit_frame_end |-> frame_open)
-  else $error("emit: hit or frame end outside a frame");
+    walk_emit_hit_valid |-> frames_started != frames_ended)
+  else $error("emit: hit outside a frame or in the cycle its frame starts");
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_emit_frame_end |-> frame_open)
+  else $error("emit: frame end outside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_emit_frame_start |-> walk_emit_frame_ebuf == frames_started[0])
@@ -266,6 +270,27 @@ module hrl_emit_checker
     div_out_valid == div_expect_valid[QUOTIENT_W-1])
   else $error("emit: divider latency wrong");
 
+  // coverage
+  record_wait_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) read_record_req && !record_read_grant);
+
+  item_full_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) item_full);
+
+  skid_full_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) skid_full);
+
+  zero_charge_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) div_in_valid && div_charge_zero);
+
+  frame_pass_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_emit_frame_start && walk_emit_frame_end);
+
+  if (BUILD == BUILD_F) begin : g_idstack_cover
+    idstack_wait_cover :
+    cover property (@(posedge clk) disable iff (!rst_n) read_idstack_req && !idstack_read_grant);
+  end
+
 endmodule
 
 bind hrl_emit hrl_emit_checker #(
@@ -322,6 +347,7 @@ bind hrl_emit hrl_emit_checker #(
     .div_in_valid(u_stack.finish_s3),
     .div_in_dividend(u_stack.div_dividend_s3),
     .div_in_divisor(u_stack.div_divisor_s3),
+    .div_charge_zero(u_stack.charge_zero_s3),
     .div_out_valid(u_stack.div_valid),
     .div_out_quotient(u_stack.div_quotient)
 );

@@ -64,6 +64,53 @@ module hrl_top_checker
   logic apb_done;
   logic apb_mapped;
 
+  logic [5:0] handshake_controls;
+  logic [OUT_W:0] out_payload;
+  logic [AXIS_IN_W:0] in_payload;
+  logic [APB_ADDR_W+36:0] apb_request;
+
+  assign handshake_controls = {
+    s_axis_tready, m_axis_tvalid, pready, s_axis_tvalid, m_axis_tready, psel
+  };
+  assign out_payload = {m_axis_tdata, m_axis_tlast};
+  assign in_payload = {s_axis_tdata, s_axis_tlast};
+  assign apb_request = {paddr, pwrite, pwdata, pstrb};
+
+  logic controls_known;
+  logic out_payload_known;
+
+  assign controls_known = !$isunknown(handshake_controls);
+  assign out_payload_known = !$isunknown(out_payload);
+
+  // transfers offered in the previous cycle and not yet taken
+  logic                   out_waiting_q;
+  logic                   in_waiting_q;
+  logic                   apb_setup_q;
+  logic                   apb_waiting_q;
+  logic [        OUT_W:0] out_payload_q;
+  logic [    AXIS_IN_W:0] in_payload_q;
+  logic [APB_ADDR_W+36:0] apb_request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_waiting_q <= 1'b0;
+      in_waiting_q  <= 1'b0;
+      apb_setup_q   <= 1'b0;
+      apb_waiting_q <= 1'b0;
+      out_payload_q <= '0;
+      in_payload_q  <= '0;
+      apb_request_q <= '0;
+    end else begin
+      out_waiting_q <= m_axis_tvalid && !m_axis_tready;
+      in_waiting_q  <= s_axis_tvalid && !s_axis_tready;
+      apb_setup_q   <= psel && !penable;
+      apb_waiting_q <= psel && penable && !pready;
+      out_payload_q <= out_payload;
+      in_payload_q  <= in_payload;
+      apb_request_q <= apb_request;
+    end
+  end
+
   assign in_beat = s_axis_tvalid && s_axis_tready;
   assign out_beat = m_axis_tvalid && m_axis_tready;
   assign apb_access = psel && penable;
@@ -94,15 +141,11 @@ module hrl_top_checker
   else $error("a port offers or accepts a transfer while the logic is in reset");
 
   a_no_unknown_control :
-  assert property (@(posedge clk) disable iff (logic_in_reset) !$isunknown(
-      {s_axis_tready, m_axis_tvalid, pready, s_axis_tvalid, m_axis_tready, psel}
-  ))
+  assert property (@(posedge clk) disable iff (logic_in_reset) controls_known)
   else $error("unknown value on a valid, ready or select");
 
   a_no_unknown_out_beat :
-  assert property (@(posedge clk) disable iff (logic_in_reset) m_axis_tvalid |-> !$isunknown(
-      {m_axis_tdata, m_axis_tlast}
-  ))
+  assert property (@(posedge clk) disable iff (logic_in_reset) m_axis_tvalid |-> out_payload_known)
   else $error("unknown output beat");
 
   // init after reset
@@ -116,51 +159,25 @@ module hrl_top_checker
     cycles_out_of_reset == INIT_CYCLES && s_axis_tvalid |-> s_axis_tready)
   else $error("word offered in the first cycle after INIT not accepted");
 
-  // output stream handshake
+  // handshakes hold their payload until taken
   a_out_hold :
   assert property (@(posedge clk) disable iff (logic_in_reset)
-    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
-      m_axis_tdata
-  ) && $stable(
-      m_axis_tlast
-  ))
+    out_waiting_q |-> m_axis_tvalid && out_payload == out_payload_q)
   else $error("m_axis beat changed or withdrawn before it was taken");
 
-  // input stream handshake, source side
   a_in_hold :
-  assert property (@(posedge clk) disable iff (logic_in_reset || !rst_n)
-    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
-      s_axis_tdata
-  ) && $stable(
-      s_axis_tlast
-  ))
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    in_waiting_q |-> s_axis_tvalid && in_payload == in_payload_q)
   else $error("s_axis beat changed or withdrawn before it was taken");
 
-  // apb, master side
   a_apb_setup_then_access :
-  assert property (@(posedge clk) disable iff (logic_in_reset || !rst_n)
-    psel && !penable |=> psel && penable && $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
-  ) && $stable(
-      pstrb
-  ))
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    apb_setup_q |-> psel && penable && apb_request == apb_request_q)
   else $error("apb setup phase not followed by its access phase");
 
   a_apb_access_held :
-  assert property (@(posedge clk) disable iff (logic_in_reset || !rst_n)
-    apb_access && !pready |=> apb_access && $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
-  ) && $stable(
-      pstrb
-  ))
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    apb_waiting_q |-> psel && penable && apb_request == apb_request_q)
   else $error("apb access phase dropped before pready");
 
   // apb, slave side
@@ -274,7 +291,7 @@ module hrl_top_checker
   logic [CYCLE_COUNT_W-1:0] walk_cycles_q;
   logic [CYCLE_COUNT_W-1:0] walk_length_q;
   logic [CYCLE_COUNT_W-1:0] take_length;
-  logic [              2:0] frame_valid_history_q;
+  logic [              1:0] frame_valid_history_q;
   logic                     release_due;
   logic                     release_due_ctx;
 
@@ -302,7 +319,7 @@ module hrl_top_checker
       walk_busy_q           <= 1'b0;
       frame_valid_history_q <= '0;
     end else begin
-      frame_valid_history_q <= walk_ctl_frame_take ? 3'd0 : {frame_valid_history_q[1:0], ctl_walk_frame_valid};
+      frame_valid_history_q <= walk_ctl_frame_take ? 2'd0 : {frame_valid_history_q[0], ctl_walk_frame_valid};
       if (walk_ctl_frame_take && take_length != '0) begin
         walk_busy_q   <= 1'b1;
         walk_ctx_q    <= ctl_walk_frame.ctx;
@@ -337,7 +354,7 @@ module hrl_top_checker
   // back-to-back walks have no gap once the next frame has settled (DR-8)
   a_zero_gap_take :
   assert property (@(posedge clk) disable iff (logic_in_reset)
-    walk_ctl_release && ctl_walk_frame_valid && ctl_walk_frame.hits != '0 && frame_valid_history_q[1:0] == 2'b11
+    walk_ctl_release && ctl_walk_frame_valid && ctl_walk_frame.hits != '0 && frame_valid_history_q == 2'b11
       |-> walk_ctl_frame_take)
   else $error("next frame ready at release but not taken in the release cycle");
 

@@ -27,10 +27,11 @@ module hrl_walk_checker
     input logic [ NUM_CTX-1:0] walk_pend_clear_en,
     input logic [   HIT_W-1:0] walk_pend_clear_hit,
 
-    input logic      walk_emit_frame_start,
-    input logic      walk_emit_hit_valid,
-    input walk_hit_t walk_emit_hit,
-    input logic      walk_emit_frame_end,
+    input logic        walk_emit_frame_start,
+    input frame_desc_t walk_emit_frame,
+    input logic        walk_emit_hit_valid,
+    input walk_hit_t   walk_emit_hit,
+    input logic        walk_emit_frame_end,
 
     input logic [ROW_CELLS-1:0] row_read_en,
     input logic [   BANK_W-1:0] row_bank    [ROW_CELLS],
@@ -245,6 +246,81 @@ module hrl_walk_checker
   emit_second_flags :
   assert property (walk_emit_hit_valid && walk_emit_hit.side == SIDE_SECOND |->
       !walk_emit_hit.entry && !walk_emit_hit.end_first && !walk_emit_hit.second_follows);
+
+  // every hit of a frame once, entries in falling hit number
+  logic [MAX_HITS-1:0] emitted_q;
+  logic [HIT_COUNT_W-1:0] emitted_count_q;
+  logic [HIT_COUNT_W-1:0] emit_hits_q;
+  logic [MAX_HITS-1:0] hit_mask;
+  logic [MAX_HITS-1:0] above_mask;
+
+  assign hit_mask   = MAX_HITS'(1) << walk_emit_hit.hit;
+  assign above_mask = ~((hit_mask << 1) - MAX_HITS'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emitted_q <= '0;
+      emitted_count_q <= '0;
+      emit_hits_q <= '0;
+    end else if (walk_emit_frame_start) begin
+      emitted_q <= '0;
+      emitted_count_q <= '0;
+      emit_hits_q <= walk_emit_frame.hits;
+    end else if (walk_emit_hit_valid) begin
+      emitted_q <= emitted_q | hit_mask;
+      emitted_count_q <= emitted_count_q + HIT_COUNT_W'(1);
+    end
+  end
+
+  hit_once :
+  assert property (walk_emit_hit_valid |->
+      (emitted_q & hit_mask) == '0 && HIT_COUNT_W'(walk_emit_hit.hit) < emit_hits_q);
+
+  frame_all_hits :
+  assert property (walk_emit_frame_end |->
+      walk_emit_frame_start ? walk_emit_frame.hits == '0 : emitted_count_q == emit_hits_q);
+
+  entry_highest :
+  assert property (walk_emit_hit_valid && walk_emit_hit.entry |->
+      (pend_walk_pending[frame_ctx_q] & above_mask) == '0);
+
+  // consecutive hits of a cluster are neighbors
+  logic [CH_W-1:0] last_channel_q;
+  logic [BIN_W-1:0] last_bin_q;
+  logic [CH_W-1:0] entry_channel_q;
+  logic [BIN_W-1:0] entry_bin_q;
+  logic last_second_follows_q;
+  logic [CH_W-1:0] link_channel;
+  logic [BIN_W-1:0] link_bin;
+
+  assign link_channel = last_second_follows_q ? entry_channel_q : last_channel_q;
+  assign link_bin = last_second_follows_q ? entry_bin_q : last_bin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_channel_q <= '0;
+      last_bin_q <= '0;
+      entry_channel_q <= '0;
+      entry_bin_q <= '0;
+      last_second_follows_q <= 1'b0;
+    end else if (walk_emit_hit_valid) begin
+      last_channel_q <= walk_emit_hit.channel;
+      last_bin_q <= walk_emit_hit.bin;
+      last_second_follows_q <= walk_emit_hit.second_follows;
+      if (walk_emit_hit.entry) begin
+        entry_channel_q <= walk_emit_hit.channel;
+        entry_bin_q <= walk_emit_hit.bin;
+      end
+    end
+  end
+
+  cluster_neighbors :
+  assert property (walk_emit_hit_valid && !walk_emit_hit.entry |->
+      (walk_emit_hit.channel == link_channel + CH_W'(1)
+       || link_channel == walk_emit_hit.channel + CH_W'(1))
+      && (walk_emit_hit.bin == link_bin
+          || walk_emit_hit.bin == link_bin + BIN_W'(1)
+          || link_bin == walk_emit_hit.bin + BIN_W'(1)));
 
   // coverage
   zero_gap_take :

@@ -174,9 +174,8 @@ module hrl_tb #(
     stim_item_t item;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
-    while ($fgets(
-        text, fd
-    ) > 0) begin
+    forever begin
+      if ($fgets(text, fd) == 0) break;
       line_number++;
       if (text.len() == 0 || text[0] == "#" || text[0] == "\n" || text[0] == " ") continue;
       item = '{kind: ITEM_BEAT, line: line_number, trigger: TRIGGER_FILL, default: '0};
@@ -245,9 +244,8 @@ module hrl_tb #(
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
     expected_epoch_start.push_back(0);
-    while ($fgets(
-        text, fd
-    ) > 0) begin
+    forever begin
+      if ($fgets(text, fd) == 0) break;
       line_number++;
       if (text.len() == 0 || text[0] == "#" || text[0] == "\n" || text[0] == " ") continue;
       case (text[0])
@@ -433,12 +431,12 @@ module hrl_tb #(
 
   task automatic send_beat(input logic [63:0] data, input logic last, input bit no_gap,
                            input int unsigned generation);
-    while (!no_gap && chance(
-        gap_percent
-    )) begin
+    bit gap = !no_gap && chance(gap_percent);
+    while (gap) begin
       s_axis_tvalid <= 1'b0;
       @(posedge clk);
       if (epoch_cut(generation)) return;
+      gap = chance(gap_percent);
     end
     s_axis_tvalid <= 1'b1;
     s_axis_tdata  <= data;

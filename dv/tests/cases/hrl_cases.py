@@ -168,6 +168,7 @@ def corners(build):
 
     # null frames and frames of one hit
     stim.frames([null_frame(), null_frame()])
+    stim.frame(frames.Frame(words=[rng.getrandbits(60), 0, rng.getrandbits(60)]))
     stim.frame(frame_of([make_hit(rng, (128, 32))]))
     stim.frame(null_frame())
     stim.frame(frame_of([make_hit(rng, (255, 63), count=1)]))
