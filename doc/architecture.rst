@@ -280,7 +280,7 @@ Budgets
      - F
    * - ID stack
      - 2
-     - 2,048 x about 20
+     - 2,048 x 18
      - F
    * - record RAM
      - 2

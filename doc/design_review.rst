@@ -32,8 +32,9 @@ reset and a TBIN_SHIFT write in mid-frame.
        load while scattered singletons of the same n and W do not stall.
      - The frame context is released when its walk ends. Two emission
        buffers and three payload slots carry the frame to the output.
-     - drain_topology (equal drain across topologies); throughput runs at
-       full load are not built yet (listed in README)
+     - drain_topology (equal drain across topologies), throughput_f (input
+       acceptance of end-entry tracks, mid-entry tracks and scattered
+       singletons at equal n and W), stall_long
    * - DR-2
      - high
      - F sends W + 2C + 2 beats per frame on a 64-bit output at the input
@@ -41,8 +42,8 @@ reset and a TBIN_SHIFT write in mid-frame.
        input words.
      - None possible at the required width. The specification states that F
        sustains W / (W + 2C + 2) of full input load.
-     - Stated in the specification; the acceptance measurement is not built
-       yet (listed in README)
+     - throughput_f checks input acceptance against W / (W + 2C + 2);
+       throughput_s shows that S has no trailer term
    * - DR-3
      - medium
      - A payload slot of 8,192 words could not hold 1,024 hits of 32
@@ -97,8 +98,8 @@ reset and a TBIN_SHIFT write in mid-frame.
        context loaded every cycle.
      - Each 32-bit pend group has its own enable, and a first-level encoder
        register loads only when its group changed.
-     - Enable assertions in the store checker; the enabled-flop counter is
-       not built yet (listed in README)
+     - power_low and power_full (enabled-flop fraction printed by the power
+       checker); enable assertions in the store checker
    * - R2-1
      - high
      - After a sample count of 0 or over 28 the hit was dropped and parsing
@@ -116,4 +117,6 @@ reset and a TBIN_SHIFT write in mid-frame.
        limit.
      - Ingest parses into a commit queue, and only the commits wait for the
        context.
-     - Not yet measured: the full-load throughput run is listed in README
+     - throughput_s (S, 15-sample hits, input always valid: one word per
+       cycle). The specification states the remaining stall when a frame is
+       larger than the next one

@@ -79,8 +79,42 @@ its own in `dv/tests/walk/`.
 
 ## Measured results
 
+Figures from the runs of this revision. Each names the make target that
+measured it.
+
 | figure | value | target | measured by |
 |---|---|---|---|
+| top-level cases against the model, both builds | all pass, label check included | all pass | `make test` |
+| drain of a frame of n hits, every topology | 5n + 1 cycles | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
+| gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
+| S input at W = 5n, frame sizes rising, output ready | 15,530 beats in 15,530 cycles | one word per cycle | `make test` (throughput_s) |
+| F input, equal n and W, output ready: end-entry tracks, mid-entry tracks, scattered singletons | 7,680 beats in 7,719, 7,680 and 7,976 cycles | within W / (W + 2C + 2) (bounds 7,768, 7,768, 10,828) | `make test` (throughput_f) |
+| enabled-flop fraction at 10% input load | 4.73% (F), 3.70% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 10.12% (F), 8.18% (S) | for comparison | `make test` (power_full) |
+| cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
+| line and branch coverage, both builds | 99.4% of line blocks, 99.8% of branches, every cover point hit | 90% | `make coverage` |
+| synthesis, F | 65,410 cells, 56 fakeram7_2048x39 macros, 196,442 um2, worst setup slack +670 ps | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S | 59,954 cells, 28 macros, 101,775 um2, worst setup slack +674 ps | 2,083 ps at the slow corner | `make synth` |
+| power, F, slow corner, 480 MHz | 82.9 mW at 10% load, 84.1 mW at full load | printed | `make power` |
+
+The enabled-flop fraction is counted by the bound power checker from the flop
+enables and clock gates themselves, over 9,222 flop bits in F (synthesis keeps
+8,844 flops). Synthesis slack is taken after synthesis with ideal clocks and
+without the reset-synchronizer paths, which are timed only once the reset tree
+is buffered. About 95% of the power figure is the clock power that the
+fakeram Liberty model charges every macro on every cycle, so it barely changes
+with load.
 
 ## Known issues
 
+- In S a frame with more hits than the next one stalls the input for up to
+  five cycles per hit of the difference, as the specification states, since
+  the frame after next must wait for its context.
+- The arrays are built from fakeram7_2048x39 macros only, so most macro bits
+  are unused (cell banks use 11 of 39 bits, 1,024-deep arrays half of the
+  depth) and the macros take 96% of the area.
+- The macro clocks are not gated, so the power figure is dominated by macro
+  clock power at any load.
+- `make pnr` (placement, routing, both corners, hold with real clocks, gate-level
+  test from X) is not built. Timing is checked after synthesis at the slow
+  corner only.
