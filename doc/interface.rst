@@ -874,6 +874,11 @@ ctl to store and pend
    * - signal
      - type
      - description
+   * - rst_sync_ready
+     - logic
+     - from hrl_reset_sync, a flop copy of the synchronized reset, high from
+       the first cycle out of reset. ctl drives pready from it, so the reset
+       net reaches reset pins only
    * - store_ctl_init_busy
      - level
      - INIT in progress, high from the first cycle after reset
