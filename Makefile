@@ -15,6 +15,9 @@ SEED ?= 0
 CASE_TIMEOUT ?= 3600
 KNOWN_FAILURES := dv/tests/known_failures.txt
 
+# unit testbenches, each with a run target in its own folder
+UNIT_BENCHES := walk emit
+
 # keep python caches out of the source tree
 export PYTHONDONTWRITEBYTECODE := 1
 
@@ -39,8 +42,9 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1n
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 LIBERTY_FILES = $(LIBERTY_DIR)/fakeram7_2048x39.lib $(LIBERTY_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
 
-.PHONY: all lint test elab tools cases sims runs labels pytest walk-unit covers figures summary clean \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS))
+.PHONY: all lint test elab tools cases sims runs labels pytest units covers figures summary clean \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS)) \
+	$(addprefix unit-,$(UNIT_BENCHES))
 
 all: lint test elab
 
@@ -64,7 +68,7 @@ test: tools
 	$(MAKE) --no-print-directory cases sims
 	$(MAKE) --no-print-directory -j$(JOBS) runs
 	$(MAKE) --no-print-directory -j$(JOBS) labels
-	$(MAKE) --no-print-directory pytest walk-unit
+	$(MAKE) --no-print-directory -j$(JOBS) pytest units
 	$(MAKE) --no-print-directory covers figures
 	$(MAKE) --no-print-directory summary
 
@@ -83,7 +87,7 @@ $(SIM_ROOT)/%/Vhrl_tb: $(RTL_SOURCES) $(TB_SOURCES)
 	  || { grep -A4 -E '%(Error|Warning)' $(@D)/build.log | head -40; exit 1; }
 
 CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(wildcard $(CASE_ROOT)/*/*/stim.txt))
-LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(wildcard $(CASE_ROOT)/F/*/stim.txt))
+LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(wildcard $(CASE_ROOT)/*/*/stim.txt))
 
 runs: $(CASE_RESULTS)
 labels: $(LABEL_RESULTS)
@@ -107,8 +111,8 @@ $(RESULT_ROOT)/%.sim:
 	fi
 
 $(RESULT_ROOT)/%.label: $(RESULT_ROOT)/%.sim
-	@case_dir=$(CASE_ROOT)/$*; log=$$case_dir/label.log; \
-	if $(PYTHON) dv/model/hrl_label_check.py --build F $$case_dir > $$log 2>&1; then \
+	@build=$(firstword $(subst /, ,$*)); case_dir=$(CASE_ROOT)/$*; log=$$case_dir/label.log; \
+	if $(PYTHON) dv/model/hrl_label_check.py --build $$build $$case_dir > $$log 2>&1; then \
 	  echo PASS > $@; \
 	else \
 	  echo "FAIL $$(tail -n 1 $$log | cut -c1-240)" > $@; \
@@ -123,16 +127,17 @@ pytest:
 	fi
 	@tail -n 1 $(RESULT_ROOT)/pytest.log
 
-# unit testbench of the walk
-walk-unit:
+units: $(addprefix unit-,$(UNIT_BENCHES))
+
+$(addprefix unit-,$(UNIT_BENCHES)): unit-%:
 	@mkdir -p $(RESULT_ROOT)
-	@if $(MAKE) --no-print-directory -C dv/tests/walk run OUT=$(abspath $(BUILD_DIR))/walk \
-	    > $(RESULT_ROOT)/walk.log 2>&1; then \
-	  echo PASS > $(RESULT_ROOT)/walk.unit; \
+	@if $(MAKE) --no-print-directory -C dv/tests/$* run OUT=$(abspath $(BUILD_DIR))/$* \
+	    > $(RESULT_ROOT)/$*.log 2>&1; then \
+	  echo PASS > $(RESULT_ROOT)/$*.unit; \
 	else \
-	  echo "FAIL $$(grep -m1 -E 'FAIL|Error' $(RESULT_ROOT)/walk.log | cut -c1-240)" > $(RESULT_ROOT)/walk.unit; \
+	  echo "FAIL $$(grep -m1 -E 'FAIL|Error' $(RESULT_ROOT)/$*.log | cut -c1-240)" > $(RESULT_ROOT)/$*.unit; \
 	fi
-	@cat $(RESULT_ROOT)/walk.log
+	@cat $(RESULT_ROOT)/$*.log
 
 # cover counts of the top checker, summed over the cases of each build
 covers:
@@ -192,9 +197,10 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools
 	@echo "elab $*: no latch outside hrl_clkgate, no loop, no undriven or multiply driven net"
 
 clean:
-	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) $(BUILD_DIR)/walk
+	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) \
+	  $(addprefix $(BUILD_DIR)/,$(UNIT_BENCHES))
 
--include dv/mutants/mutants.mk formal/formal.mk dv/coverage.mk
+-include dv/mutants/mutants.mk formal/formal.mk dv/coverage.mk syn/power.mk
 
 # full-size synthesis and slow-corner timing, outside CI
 .PHONY: synth

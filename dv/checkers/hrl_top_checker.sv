@@ -203,6 +203,26 @@ module hrl_top_checker
     apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_VERSION[APB_ADDR_W-1:2] |-> prdata == VERSION_VALUE)
   else $error("VERSION read %h", prdata);
 
+  a_apb_ctrl_reserved :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2] |-> prdata[31:9] == '0
+      && prdata[7:4] == '0)
+  else $error("CTRL read %h sets a reserved bit", prdata);
+
+  // STATUS.INIT_BUSY is set exactly during the INIT cycles
+  a_status_init_busy :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]
+      |-> prdata[0] == (cycles_out_of_reset < INIT_CYCLES))
+  else $error("STATUS.INIT_BUSY %0d in cycle %0d after reset", prdata[0], cycles_out_of_reset);
+
+  if (BUILD == BUILD_S) begin : g_status_s
+    a_status_no_slots :
+    assert property (@(posedge clk) disable iff (logic_in_reset)
+      apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2] |-> prdata[7:5] == '0)
+    else $error("STATUS.SLOT_BUSY set in build S");
+  end
+
   // output framing
   logic                    out_first_q;
   logic [       OUT_W-1:0] out_previous_q;
@@ -375,6 +395,10 @@ module hrl_top_checker
   cover property (@(posedge clk) disable iff (logic_in_reset) apb_done && !pwrite && apb_mapped);
   c_apb_error :
   cover property (@(posedge clk) disable iff (logic_in_reset) apb_done && pslverr);
+  c_status_during_init :
+  cover property (@(posedge clk) disable iff (logic_in_reset)
+    apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]
+      && cycles_out_of_reset < INIT_CYCLES);
   c_apb_during_init :
   cover property (@(posedge clk) disable iff (logic_in_reset) apb_done && cycles_out_of_reset < INIT_CYCLES);
   c_first_word_after_init :

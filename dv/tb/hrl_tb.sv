@@ -466,13 +466,16 @@ module hrl_tb #(
     rst_n = 1'b1;
     reset_release_cycle = cycle;
 
-    // first access after reset must complete in the first cycle out of reset
+    // start the first access at once, so that it falls in the first cycle out of reset
     while (apb_lock) @(posedge clk);
     cut = 1'b0;
     apb_transfer(1'b0, REG_ID, '0, '0, rdata, error, aborted);
     if (!aborted && (error || rdata !== ID_EXPECTED))
-      fail($sformatf("ID after reset: expected %h, seen %h pslverr %0d", ID_EXPECTED, rdata, error
-           ));
+      fail($sformatf("ID after reset: %h, pslverr %0d", rdata, error));
+
+    apb_transfer(1'b0, REG_STATUS, '0, '0, rdata, error, aborted);
+    if (!aborted && (error || !rdata[0]))
+      fail($sformatf("STATUS after reset: %h, pslverr %0d, INIT_BUSY expected", rdata, error));
   endtask
 
   task automatic fire_reset();
