@@ -79,9 +79,10 @@ def main():
         left = unproven - allowed
         proven = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", text)
         summary = proven.group(0) if proven else "no equiv summary"
-        print(f"{args.id} build {build}: {summary}; unproven wires {sorted(unproven) or 'none'}")
+        print(f"{args.id} build {build}: {summary}")
         if left:
-            print(f"{args.id} build {build}: not shown equivalent, unproven {sorted(left)}")
+            print(f"{args.id} build {build}: not shown equivalent, {len(left)} wires unproven, "
+                  f"for example {sorted(left)[:5]}")
             failed = True
     if not failed:
         print(f"{args.id}: equivalent at the ports of {args.top} in both builds")

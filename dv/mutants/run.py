@@ -13,6 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.md"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 
 
 def code_of(line):
@@ -44,6 +45,23 @@ def read_waivers():
                 ident, reason = line.split(None, 1)
                 waivers[ident] = reason.strip()
     return waivers
+
+
+def read_equivalent():
+    proofs = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, *arguments = line.split()
+                proofs[ident] = arguments
+    return proofs
+
+
+def prove_equivalent(ident, arguments, out_root):
+    proof = subprocess.run([sys.executable, str(Path(__file__).resolve().parent / "equiv.py"),
+                            ident, "--out", str(out_root / "equiv")] + arguments, cwd=ROOT,
+                           capture_output=True, text=True)
+    return proof.returncode == 0, proof.stdout.strip().splitlines()[-1:]
 
 
 def prepare(work, mutant, revision=None):
@@ -152,21 +170,31 @@ def main():
             results[ident] = (outcome, detail)
             print(f"{ident} {outcome} {' '.join(detail)[:200]}", flush=True)
 
+    proofs = read_equivalent()
+    for ident, (outcome, detail) in list(results.items()):
+        if outcome == "survived" and ident in proofs:
+            proved, text = prove_equivalent(ident, proofs[ident], out_root)
+            if proved:
+                results[ident] = ("equivalent", text)
+            print(f"{ident} equivalence {'shown' if proved else 'not shown'} {' '.join(text)}")
+
     lines = ["| id | test | result | detail |", "|---|---|---|---|"]
-    killed = survived = 0
+    killed = survived = equivalent = 0
     for row in rows:
         outcome, detail = results.get(row["id"], ("not run, baseline fails", []))
         if outcome == "survived" and row["id"] in waivers:
             outcome = f"survived, waived: {waivers[row['id']]}"
         killed += outcome == "killed"
         survived += outcome == "survived"
+        equivalent += outcome == "equivalent"
         lines.append(f"| {row['id']} | {row['test']} | {outcome} | "
                      f"{' '.join(detail)[:160].replace('|', '/')} |")
     (out_root / "results.md").write_text("\n".join(lines) + "\n")
-    print(f"mutants: {killed} killed, {survived} survived without waiver, {len(rows)} in table "
-          f"(results in {out_root / 'results.md'})")
-    return 0 if survived == 0 and not broken and killed + len(
-        [r for r in rows if r["id"] in waivers]) == len(rows) else 1
+    waived = sum(1 for row in rows if results.get(row["id"], ("",))[0] == "survived"
+                 and row["id"] in waivers)
+    print(f"mutants: {killed} killed, {equivalent} equivalent, {waived} waived, {survived} "
+          f"survived, {len(rows)} in table (results in {out_root / 'results.md'})")
+    return 0 if killed + equivalent + waived == len(rows) else 1
 
 
 if __name__ == "__main__":
