@@ -1,0 +1,498 @@
+module hrl_emit_tb
+  import hrl_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_F,
+    parameter int unsigned RANDOM_FRAMES = 40,
+    parameter int unsigned BUFFERED_PAIRS = 40
+);
+
+  localparam int unsigned OUT_W = (BUILD == BUILD_F) ? AXIS_OUT_F_W : AXIS_OUT_S_W;
+  localparam int unsigned RECORD_BEATS = 128 / OUT_W;
+  localparam int unsigned RANDOM_HITS_MAX = (MAX_HITS < 60) ? MAX_HITS : 60;
+  localparam int unsigned BUFFERED_HITS_MAX = (MAX_HITS < 80) ? MAX_HITS : 80;
+  localparam int unsigned CLUSTER_HITS_MAX = 12;
+  localparam int unsigned DRAIN_LIMIT = 400000;
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_MOSTLY,
+    READY_RARELY,
+    READY_NEVER
+  } ready_mode_e;
+
+  typedef enum int {
+    STYLE_RANDOM,
+    STYLE_ONE_CLUSTER,
+    STYLE_SINGLETONS
+  } frame_style_e;
+
+  // random source
+  int unsigned seed = 1;
+  int unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int range(input int low, input int high);
+    return low + int'(rand32() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return (rand32() % 100) < percent;
+  endfunction
+
+  // dut
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic                          walk_emit_frame_start = 1'b0;
+  frame_desc_t                   walk_emit_frame = '0;
+  logic                          walk_emit_hit_valid = 1'b0;
+  walk_hit_t                     walk_emit_hit = '0;
+  logic                          walk_emit_frame_end = 1'b0;
+  logic                          emit_hitbuf_word_en;
+  logic        [     SLOT_W-1:0] emit_hitbuf_word_slot;
+  logic        [SLOT_ADDR_W-1:0] emit_hitbuf_word_addr;
+  logic        [  AXIS_IN_W-1:0] hitbuf_emit_word_rdata;
+  logic        [      OUT_W-1:0] m_axis_tdata;
+  logic                          m_axis_tvalid;
+  logic                          m_axis_tready = 1'b0;
+  logic                          m_axis_tlast;
+  logic                          emit_ctl_frame_done;
+  logic                          emit_ctl_frame_ebuf;
+  logic        [     SLOT_W-1:0] emit_ctl_frame_slot;
+  logic                          emit_ctl_cluster_sent;
+  logic                          emit_ctl_cluster_collision;
+
+  always #1 clk = ~clk;
+
+  hrl_emit #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_emit_frame_start(walk_emit_frame_start),
+      .walk_emit_frame(walk_emit_frame),
+      .walk_emit_hit_valid(walk_emit_hit_valid),
+      .walk_emit_hit(walk_emit_hit),
+      .walk_emit_frame_end(walk_emit_frame_end),
+      .emit_hitbuf_word_en(emit_hitbuf_word_en),
+      .emit_hitbuf_word_slot(emit_hitbuf_word_slot),
+      .emit_hitbuf_word_addr(emit_hitbuf_word_addr),
+      .hitbuf_emit_word_rdata(hitbuf_emit_word_rdata),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast(m_axis_tlast),
+      .emit_ctl_frame_done(emit_ctl_frame_done),
+      .emit_ctl_frame_ebuf(emit_ctl_frame_ebuf),
+      .emit_ctl_frame_slot(emit_ctl_frame_slot),
+      .emit_ctl_cluster_sent(emit_ctl_cluster_sent),
+      .emit_ctl_cluster_collision(emit_ctl_cluster_collision)
+  );
+
+  // payload slots, one word per address computed from the slot and address
+  function automatic logic [AXIS_IN_W-1:0] payload(input int unsigned slot,
+                                                   input int unsigned addr);
+    return {32'(slot * 7919 + addr * 32'h9E37_79B1), 32'(addr ^ (slot << 20) ^ 32'h5A5A_1234)};
+  endfunction
+
+  always @(posedge clk) begin
+    if (emit_hitbuf_word_en) begin
+      hitbuf_emit_word_rdata <= payload(32'(emit_hitbuf_word_slot), 32'(emit_hitbuf_word_addr));
+    end
+  end
+
+  // expected stream
+  typedef struct {
+    logic [OUT_W-1:0] data;
+    logic             last;
+  } beat_t;
+
+  typedef struct {
+    walk_hit_t hit;
+    int        gap;
+  } walk_event_t;
+
+  beat_t       expected_beats          [        $];
+  int          expected_done           [        $];
+  walk_event_t walk_events             [        $];
+  frame_desc_t descriptors             [        $];
+  int unsigned slot_next               [NUM_SLOTS];
+  int          expected_clusters = 0;
+  int          expected_collisions = 0;
+  logic        short_hits = 1'b0;
+
+  function automatic void expect_record(input logic [127:0] record, input logic last);
+    for (int beat = 0; beat < RECORD_BEATS; beat++) begin
+      beat_t expected;
+      expected.data = record[128-OUT_W*(beat+1)+:OUT_W];
+      expected.last = last && (beat == RECORD_BEATS - 1);
+      expected_beats.push_back(expected);
+    end
+  endfunction
+
+  function automatic void expect_hit_words(input int unsigned slot, input walk_hit_t hit);
+    for (int word = 0; word < int'(hit.ptr.words); word++) begin
+      beat_t expected;
+      expected.data = OUT_W'(payload(slot, (int'(hit.ptr.start) + word) % SLOT_WORDS));
+      expected.last = 1'b0;
+      expected_beats.push_back(expected);
+    end
+  endfunction
+
+  function automatic walk_hit_t random_hit(input int unsigned slot, input int charge_mode);
+    walk_hit_t hit;
+    int words;
+    hit = '0;
+    hit.hit = HIT_W'(rand32());
+    hit.channel = CH_W'(rand32());
+    hit.bin = BIN_W'(rand32());
+    case (charge_mode)
+      0: hit.charge = '0;
+      1: hit.charge = '1;
+      default: hit.charge = HIT_CHARGE_W'(chance(50) ? range(0, 2000) : int'(rand32()));
+    endcase
+    hit.peak = SAMPLE_W'(rand32());
+    words = short_hits ? 2 : range(2, HIT_WORDS_MAX);
+    hit.ptr.start = SLOT_ADDR_W'(slot_next[slot]);
+    hit.ptr.words = HIT_WORDS_W'(words);
+    slot_next[slot] = (slot_next[slot] + words) % SLOT_WORDS;
+    return hit;
+  endfunction
+
+  // frame k: walk events in visiting order, expected beats in end-to-end order
+  task automatic make_frame(input int k, input int hits, input frame_style_e style);
+    frame_desc_t descriptor;
+    int unsigned slot;
+    int left;
+    int clusters;
+    logic [127:0] frame_record;
+
+    slot = k % NUM_SLOTS;
+    left = hits;
+    clusters = 0;
+    descriptor = '0;
+    descriptor.ctx = 1'(k);
+    descriptor.ebuf = 1'(k);
+    descriptor.slot = SLOT_W'(slot);
+    descriptor.frame_seq = SEQ_W'(k);
+    descriptor.first_after_reset = (k == 0);
+    descriptor.dropped = FRAME_COUNT_W'(range(0, 3));
+    descriptor.overflow = chance(10);
+    descriptor.format_error = chance(15);
+    descriptor.tbin_shift = SHIFT_W'(rand32());
+    descriptor.abort = (hits == 0) && chance(33);
+    descriptor.hits = descriptor.abort ? HIT_COUNT_W'(range(0, 50)) : HIT_COUNT_W'(hits);
+    descriptors.push_back(descriptor);
+
+    while (left > 0) begin
+      walk_hit_t first_side[$];
+      walk_hit_t second_side[$];
+      walk_hit_t cluster[$];
+      int size;
+      int first_length;
+      int charge_mode;
+      logic collision;
+      logic frame_edge;
+      logic [31:0] charge;
+      longint unsigned moment_channel;
+      longint unsigned moment_bin;
+      int channel_min;
+      int channel_max;
+      int bin_min;
+      int bin_max;
+      int peak;
+      logic [127:0] record;
+
+      size = (style == STYLE_ONE_CLUSTER) ? left :
+          range(1, (left < CLUSTER_HITS_MAX) ? left : CLUSTER_HITS_MAX);
+      if (style == STYLE_SINGLETONS || chance(25)) size = 1;
+      collision = (size == 1) && chance(25);
+      first_length = range(1, size);
+      if (style == STYLE_ONE_CLUSTER) charge_mode = 1;
+      else charge_mode = chance(12) ? 0 : 2;
+
+      // visiting order
+      for (int index = 0; index < size; index++) begin
+        walk_hit_t   hit;
+        walk_event_t walk_event;
+        hit = random_hit(slot, charge_mode);
+        if (style == STYLE_ONE_CLUSTER) begin
+          hit.channel = '1;
+          hit.bin = '1;
+        end
+        hit.collision = collision;
+        hit.entry = (index == 0);
+        hit.side = (index < first_length) ? SIDE_FIRST : SIDE_SECOND;
+        hit.end_first = (index == first_length - 1);
+        hit.second_follows = (index == first_length - 1) && (size > first_length);
+        hit.end_cluster = (index == size - 1);
+        if (index < first_length) first_side.push_back(hit);
+        else second_side.push_back(hit);
+        cluster.push_back(hit);
+        walk_event.hit = hit;
+        walk_event.gap = chance(25) ? range(WALK_SLOT_CYCLES, WALK_SLOT_CYCLES + 4) :
+            WALK_SLOT_CYCLES;
+        walk_events.push_back(walk_event);
+      end
+
+      // record
+      charge = 0;
+      moment_channel = 0;
+      moment_bin = 0;
+      channel_min = NUM_CHANNELS;
+      channel_max = -1;
+      bin_min = NUM_BINS;
+      bin_max = -1;
+      peak = 0;
+      frame_edge = 1'b0;
+      foreach (cluster[index]) begin
+        charge += 32'(cluster[index].charge);
+        moment_channel += longint'(cluster[index].charge) * longint'(cluster[index].channel);
+        moment_bin += longint'(cluster[index].charge) * longint'(cluster[index].bin);
+        if (int'(cluster[index].channel) < channel_min) channel_min = int'(cluster[index].channel);
+        if (int'(cluster[index].channel) > channel_max) channel_max = int'(cluster[index].channel);
+        if (int'(cluster[index].bin) < bin_min) bin_min = int'(cluster[index].bin);
+        if (int'(cluster[index].bin) > bin_max) bin_max = int'(cluster[index].bin);
+        if (int'(cluster[index].peak) > peak) peak = int'(cluster[index].peak);
+        if (cluster[index].bin == '0 || cluster[index].bin == '1) frame_edge = 1'b1;
+      end
+
+      if (BUILD == BUILD_F) begin
+        for (int index = first_length - 1; index >= 0; index--) begin
+          expect_hit_words(slot, first_side[index]);
+        end
+        foreach (second_side[index]) expect_hit_words(slot, second_side[index]);
+      end
+
+      record = '0;
+      record[127:124] = 4'hC;
+      record[123] = collision;
+      record[122] = frame_edge;
+      record[119:112] = 8'(channel_min);
+      record[111:104] = 8'(channel_max);
+      record[103:98] = 6'(bin_min);
+      record[97:92] = 6'(bin_max);
+      record[90:80] = 11'(size);
+      record[79:64] = 16'(peak);
+      record[63:32] = charge;
+      if (charge == 0) begin
+        record[31:16] = 16'(32 * (channel_min + channel_max));
+        record[15:0]  = 16'(32 * (bin_min + bin_max));
+      end else begin
+        record[31:16] = 16'((moment_channel * 64) / longint'(charge));
+        record[15:0]  = 16'((moment_bin * 64) / longint'(charge));
+      end
+      expect_record(record, 1'b0);
+      expected_clusters++;
+      if (collision) expected_collisions++;
+      clusters++;
+      left -= size;
+    end
+
+    frame_record = '0;
+    frame_record[127:124] = 4'hF;
+    frame_record[123] = descriptor.overflow;
+    frame_record[122] = descriptor.abort;
+    frame_record[121] = descriptor.format_error;
+    frame_record[120] = descriptor.first_after_reset;
+    frame_record[115:112] = descriptor.tbin_shift;
+    frame_record[111:96] = descriptor.frame_seq;
+    frame_record[95:80] = descriptor.abort ? 16'd0 : 16'(descriptor.hits);
+    frame_record[79:64] = descriptor.dropped;
+    frame_record[63:48] = 16'(clusters);
+    expect_record(frame_record, 1'b1);
+    expected_done.push_back(k);
+  endtask
+
+  // output monitor
+  int   frames_done = 0;
+  int   clusters_sent = 0;
+  int   collisions_sent = 0;
+  int   beats_seen = 0;
+  int   idle_cycles = 0;
+  int   errors = 0;
+  logic count_idle = 1'b0;
+
+  task automatic error(input string message);
+    errors++;
+    if (errors <= 10) $display("emit tb: %s", message);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (count_idle && m_axis_tready && !m_axis_tvalid && expected_beats.size() != 0) begin
+        idle_cycles++;
+      end
+
+      if (m_axis_tvalid && m_axis_tready) begin
+        beat_t expected;
+        if (expected_beats.size() == 0) begin
+          error($sformatf("unexpected beat %h", m_axis_tdata));
+        end else begin
+          expected = expected_beats.pop_front();
+          if (expected.data !== m_axis_tdata || expected.last !== m_axis_tlast) begin
+            error($sformatf(
+                  "beat %0d: expected %h last %0d, seen %h last %0d",
+                  beats_seen,
+                  expected.data,
+                  expected.last,
+                  m_axis_tdata,
+                  m_axis_tlast
+                  ));
+          end
+        end
+        beats_seen++;
+      end
+
+      if (emit_ctl_frame_done) begin
+        int k;
+        k = expected_done.pop_front();
+        if (emit_ctl_frame_ebuf !== 1'(k) || emit_ctl_frame_slot !== SLOT_W'(k % NUM_SLOTS)) begin
+          error($sformatf(
+                "frame %0d done with ebuf %0d slot %0d", k, emit_ctl_frame_ebuf, emit_ctl_frame_slot
+                ));
+        end
+        frames_done++;
+      end
+
+      if (emit_ctl_cluster_sent) begin
+        clusters_sent++;
+        if (emit_ctl_cluster_collision) collisions_sent++;
+      end
+    end
+  end
+
+  // output ready
+  ready_mode_e ready_mode = READY_ALWAYS;
+
+  always @(negedge clk) begin
+    case (ready_mode)
+      READY_ALWAYS: m_axis_tready = 1'b1;
+      READY_MOSTLY: m_axis_tready = chance(75);
+      READY_RARELY: m_axis_tready = chance(5);
+      default: m_axis_tready = 1'b0;
+    endcase
+  end
+
+  // walk driver, with the walk's timing: start in c1 of the first slot, one hit per slot from
+  // c4, end in the cycle after the last hit or later, and zero-hit frames passed in one cycle
+  task automatic walk_hits(input int hits);
+    repeat (WALK_SLOT_CYCLES - 1) @(negedge clk);
+    for (int index = 0; index < hits; index++) begin
+      walk_event_t walk_event;
+      walk_event = walk_events.pop_front();
+      walk_emit_hit = walk_event.hit;
+      walk_emit_hit_valid = 1'b1;
+      @(negedge clk);
+      walk_emit_hit_valid = 1'b0;
+      walk_emit_hit = walk_hit_t'({rand32(), rand32(), rand32()});
+      if (index != hits - 1) repeat (walk_event.gap - 1) @(negedge clk);
+    end
+  endtask
+
+  task automatic walk_frames(input int first, input int count);
+    for (int k = first; k < first + count; k++) begin
+      frame_desc_t descriptor;
+      descriptor = descriptors.pop_front();
+
+      // the emission buffer of frame k is free once frame k-2 has left
+      while (frames_done < k - 1) @(negedge clk);
+
+      walk_emit_frame = descriptor;
+      walk_emit_frame_start = 1'b1;
+      if (descriptor.abort || descriptor.hits == 0) begin
+        if (chance(50)) walk_emit_frame_end = 1'b1;
+        @(negedge clk);
+        walk_emit_frame_start = 1'b0;
+        if (!walk_emit_frame_end) begin
+          repeat (range(0, 3)) @(negedge clk);
+          walk_emit_frame_end = 1'b1;
+          @(negedge clk);
+        end
+        walk_emit_frame_end = 1'b0;
+      end else begin
+        @(negedge clk);
+        walk_emit_frame_start = 1'b0;
+        walk_hits(int'(descriptor.hits));
+        repeat (range(0, 2)) @(negedge clk);
+        walk_emit_frame_end = 1'b1;
+        @(negedge clk);
+        walk_emit_frame_end = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic drain();
+    int cycles;
+    cycles = 0;
+    while ((expected_beats.size() != 0 || expected_done.size() != 0) && cycles < DRAIN_LIMIT) begin
+      @(negedge clk);
+      cycles++;
+    end
+  endtask
+
+  initial begin
+    int k;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = (seed == 0) ? 1 : seed;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) slot_next[slot] = 0;
+    k = 0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // random frames under each ready pattern
+    for (int mode = READY_ALWAYS; mode <= READY_RARELY; mode++) begin
+      ready_mode = ready_mode_e'(mode);
+      for (int frame = 0; frame < RANDOM_FRAMES; frame++) begin
+        make_frame(k + frame, chance(20) ? 0 : range(1, RANDOM_HITS_MAX), STYLE_RANDOM);
+      end
+      walk_frames(k, RANDOM_FRAMES);
+      k += RANDOM_FRAMES;
+      drain();
+    end
+
+    // the largest sums in one cluster, then an ID stack filled with singletons
+    ready_mode = READY_MOSTLY;
+    make_frame(k, MAX_HITS, STYLE_ONE_CLUSTER);
+    make_frame(k + 1, MAX_HITS, STYLE_SINGLETONS);
+    walk_frames(k, 2);
+    k += 2;
+    drain();
+
+    // two frames walked behind a stalled output must then leave without an idle cycle
+    for (int pair = 0; pair < BUFFERED_PAIRS; pair++) begin
+      short_hits = (pair % 2 == 0);
+      ready_mode = READY_NEVER;
+      make_frame(k, range(1, BUFFERED_HITS_MAX), STYLE_RANDOM);
+      make_frame(k + 1, range(1, BUFFERED_HITS_MAX), STYLE_RANDOM);
+      walk_frames(k, 2);
+      k += 2;
+      repeat (60) @(negedge clk);
+      count_idle = 1'b1;
+      ready_mode = READY_ALWAYS;
+      drain();
+      count_idle = 1'b0;
+    end
+
+    repeat (20) @(negedge clk);
+    $display("emit %s: frames %0d/%0d, beats %0d, clusters %0d/%0d, collisions %0d/%0d, idle %0d",
+             (BUILD == BUILD_F) ? "F" : "S", frames_done, k, beats_seen, clusters_sent,
+             expected_clusters, collisions_sent, expected_collisions, idle_cycles);
+    if (frames_done != k) error("frames missing");
+    if (expected_beats.size() != 0) error("beats missing");
+    if (clusters_sent != expected_clusters) error("cluster_sent count wrong");
+    if (collisions_sent != expected_collisions) error("collision count wrong");
+    if (idle_cycles != 0) error("idle output cycles with data available");
+    if (errors == 0) $display("PASS emit");
+    else $display("FAIL emit: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
