@@ -48,8 +48,9 @@ status use APB4. The target clock is 480 MHz on ASAP7.
   measurement. The C header is `sw/hrl_tce_regs.h`.
 
 The specification is `doc/interface.rst`, the design is described in
-`doc/architecture.rst`, and `doc/design_review.rst` lists the review
-findings and the tests that cover them.
+`doc/architecture.rst`, `doc/design_review.rst` lists the review
+findings and the tests that cover them, and `doc/verification.rst` gives the
+test plan.
 
 ## Running
 
