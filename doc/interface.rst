@@ -183,7 +183,7 @@ Bits 63:60 of a word where a header is due give its type.
      - starts a hit
    * - any other
      - reserved
-     - loss of step, the frame is aborted
+     - loss of step, the frame is aborted with ABORT and FORMAT set
 
 Hit header
 ^^^^^^^^^^
@@ -476,7 +476,8 @@ Frame record
    * - 0
      - 57
      - FORMAT
-     - the frame had a format error of any row of the format table
+     - the frame had a format error of any row of the format table or a
+       reserved word type where a header was due
    * - 0
      - 56
      - FIRST_AFTER_RESET
