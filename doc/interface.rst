@@ -948,6 +948,12 @@ ctl, walk and emit
      - logic
      - high while a walk slot is in progress (STATUS.WALK_ACTIVE)
 
+Each hit event follows the pend clear of its hit by four cycles.
+walk_emit_frame_end falls in the release cycle. walk_emit_frame_start follows
+the take by one cycle for a frame with hits and falls in the take cycle for a
+frame of zero hits. Events of two frames never share a cycle, so a frame of
+zero hits is never taken in the release cycle of another frame.
+
 In a walk_hit_t, ``entry`` marks the first hit of a cluster, ``side`` the
 side it belongs to (the entry is on the first side), ``end_first`` the last
 hit of the first side, ``second_follows`` on that hit whether a second side
