@@ -759,8 +759,9 @@ ingest to ctl
      - live CTRL fields, sampled by ingest at each frame's first word
    * - ctl_ingest_slot_free
      - logic
-     - F: the payload slot of the next frame to be parsed is free. Tied high
-       in S
+     - F: the payload slot of the next frame to be parsed is free. A
+       frame_start pulse is reflected from the cycle after the pulse. Tied
+       high in S
    * - ingest_ctl_frame_start
      - pulse
      - the first word of a frame was accepted (F: its payload slot is taken)
@@ -780,7 +781,9 @@ ingest to ctl
        frame is written
    * - ingest_ctl_fill_summary
      - fill_summary_t
-     - valid with fill_done: committed hits, dropped count, flags, shift
+     - valid with fill_done: committed hits, dropped count, flags, shift.
+       dropped is the frame record's DROPPED, so for an aborted frame it
+       counts every hit header parsed up to the aborting word
 
 ingest to store, pend and hitbuf (commit)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

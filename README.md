@@ -119,3 +119,10 @@ with load.
 - `make pnr` (placement, routing, both corners, hold with real clocks, gate-level
   test from X) is not built. Timing is checked after synthesis at the slow
   corner only.
+- Frames of very few hits are limited by the per-frame latency of the walk,
+  record and emission chain rather than by the walk slot. A probe during
+  development saw about 16 cycles per one-hit frame in S, below the stated
+  min(1, W / 5n). No make target measures this yet.
+- The formal proof of the walk (`make formal`) is bounded: depth 36, frames of
+  at most three hits, with spec-level models of the banks, hit table and pend
+  register. Rings need four hits and are covered by simulation only.
