@@ -314,13 +314,14 @@ module hrl_walk_checker
     end
   end
 
+  // one bit wider, so that the edges do not wrap
   cluster_neighbors :
   assert property (walk_emit_hit_valid && !walk_emit_hit.entry |->
-      (walk_emit_hit.channel == link_channel + CH_W'(1)
-       || link_channel == walk_emit_hit.channel + CH_W'(1))
+      ({1'b0, walk_emit_hit.channel} == {1'b0, link_channel} + (CH_W + 1)'(1)
+       || {1'b0, link_channel} == {1'b0, walk_emit_hit.channel} + (CH_W + 1)'(1))
       && (walk_emit_hit.bin == link_bin
-          || walk_emit_hit.bin == link_bin + BIN_W'(1)
-          || link_bin == walk_emit_hit.bin + BIN_W'(1)));
+          || {1'b0, walk_emit_hit.bin} == {1'b0, link_bin} + (BIN_W + 1)'(1)
+          || {1'b0, link_bin} == {1'b0, walk_emit_hit.bin} + (BIN_W + 1)'(1)));
 
   // coverage
   zero_gap_take :

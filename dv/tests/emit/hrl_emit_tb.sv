@@ -12,6 +12,7 @@ module hrl_emit_tb
   localparam int unsigned BUFFERED_HITS_MAX = (MAX_HITS < 80) ? MAX_HITS : 80;
   localparam int unsigned CLUSTER_HITS_MAX = 12;
   localparam int unsigned DRAIN_LIMIT = 400000;
+  localparam int unsigned QUIET_LIMIT = 20000;
 
   typedef enum int {
     READY_ALWAYS,
@@ -364,6 +365,22 @@ module hrl_emit_tb
         clusters_sent++;
         if (emit_ctl_cluster_collision) collisions_sent++;
       end
+    end
+  end
+
+  // a stuck emitter stops the run instead of hanging it
+  int quiet_cycles = 0;
+
+  always @(posedge clk) begin
+    if (m_axis_tvalid && m_axis_tready || walk_emit_hit_valid || walk_emit_frame_start) begin
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+    end
+    if (quiet_cycles == QUIET_LIMIT) begin
+      $display("emit tb: no output beat and no walk event for %0d cycles", QUIET_LIMIT);
+      $display("FAIL emit: stuck after %0d beats and %0d frames", beats_seen, frames_done);
+      $finish;
     end
   end
 
