@@ -94,6 +94,8 @@ measured it.
 | enabled-flop fraction at full load | 10.12% (F), 8.18% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
 | line and branch coverage, both builds | 99.4% of line blocks, 99.8% of branches, every cover point hit | 90% | `make coverage` |
+| deliberate test bugs (30 one-line RTL mutants) | 29 killed, 1 proved equivalent (M24), none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| walk proof at 16 channels, 8 bins, frames of up to 3 hits | bounded, passes to depth 36; every cover reached | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | synthesis, F | 65,410 cells, 56 fakeram7_2048x39 macros, 196,442 um2, worst setup slack +670 ps | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S | 59,954 cells, 28 macros, 101,775 um2, worst setup slack +674 ps | 2,083 ps at the slow corner | `make synth` |
 | power, F, slow corner, 480 MHz | 82.9 mW at 10% load, 84.1 mW at full load | printed | `make power` |
