@@ -58,9 +58,15 @@ test plan.
 make lint     # Verilator -Wall and slang, both builds
 make test     # reference-model cases in both builds, label check, model self-tests
 make elab     # Yosys elaboration, latch, loop and driver checks, both builds
+make coverage # line, branch and cover-point coverage over every case
+make formal   # SymbiYosys proof of the walk at the small size
+make mutants  # the deliberate test bugs of dv/mutants/table.md
+make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
+make power    # OpenSTA report_power from simulation activity (outside CI)
 ```
 
-`.ci/run` installs what these need and runs all three. The EDA tools
+`.ci/run` installs what these need and runs every target but synth and
+power. The EDA tools
 (Verilator 5.052, slang, Yosys with read_slang) and the OpenROAD flow
 platform files, read through `FLOW_HOME`, are expected on the machine.
 
