@@ -35,8 +35,27 @@ Sizes
      - 28
      - samples per hit
    * - COMMIT_QUEUE_DEPTH
-     - 4
+     - 2,048
      - complete hits and frame ends held between parse and commit
+   * - COMMIT_WALK_CYCLES
+     - 6
+     - cycles from the last commit write of a frame to its first walk cycle,
+       at the earliest
+   * - STACK_RING_DEPTH
+     - 8,192
+     - ID stack ring entries (F)
+   * - RECORD_RING_DEPTH
+     - 4,096
+     - cluster record ring entries
+   * - EMIT_FRAMES
+     - 4,096
+     - frames between the start of their walk and the end of their emission
+   * - PAYLOAD_SEGMENTS
+     - 12
+     - payload segments (F)
+   * - SEGMENT_WORDS
+     - 2,048
+     - words of a payload segment
 
 The formal harness is built with the define ``HRL_SMALL`` and uses 16
 channels, 8 bins and 16 hits. Every rule below holds with those sizes in place
@@ -517,7 +536,8 @@ Registers
 ---------
 
 The APB4 slave has no wait states. PREADY is high in every access phase once
-the logic is out of reset, and low while it is in reset. paddr bits 1:0 are
+the logic is out of reset, and low while it is in reset. A read returns the
+register as it is in the access phase, the cycle that completes the transfer. paddr bits 1:0 are
 ignored. An access to an address not in the table completes with PSLVERR high,
 reads zero and changes nothing. pprot is ignored. A write updates only the
 byte lanes whose pstrb bit is set. Writes to read-only registers are ignored
@@ -621,14 +641,20 @@ STATUS bits:
      - CTX_BUSY
      - frame context 0, 1 holds a frame (from the start of its fill to the
        end of its walk)
-   * - 3, 4
-     - EBUF_BUSY
-     - emission buffer 0, 1 holds a frame (from the start of its walk to the
-       end of its emission)
-   * - 5, 6, 7
-     - SLOT_BUSY
-     - payload slot 0, 1, 2 holds a frame (F, from its first word to the end
-       of its emission). Zero in S
+   * - 3
+     - EMIT_BUSY
+     - the emission rings hold a frame (from the start of a walk to the end
+       of the last emission)
+   * - 4
+     - reserved
+     - reads zero
+   * - 5
+     - PAYLOAD_BUSY
+     - a payload segment holds a frame (F, from the frame's first stored word
+       to the end of its emission). Zero in S
+   * - 6, 7
+     - reserved
+     - read zero
    * - 8
      - WALK_ACTIVE
      - a walk slot is in progress
@@ -639,14 +665,27 @@ STATUS bits:
 Frame flow and throughput
 -------------------------
 
-Frame k uses frame context k mod 2, emission buffer k mod 2 and, in F,
-payload slot k mod 3. Its words can be accepted as soon as its payload slot is
-free (the emission of frame k-3 has ended) and the commit queue has room. Its
-complete hits are written into the frame context once the walk of frame k-2
-has ended. Its walk starts once its last hit is written, the walk of frame k-1
-has ended and its emission buffer is free (the emission of frame k-2 has
-ended). Its emission starts once its walk has started and the emission of
-frame k-1 has ended.
+Frame k uses frame context k mod 2. In F its words are stored in the payload,
+a ring of PAYLOAD_SEGMENTS segments. A frame starts at the first word of the
+next segment in ring order and takes as many consecutive segments as its words
+need (at most four), so a segment never holds words of two frames. Segments are
+freed in frame order when the frame's emission ends. A word can be accepted as
+soon as it has room in the payload and the commit queue has room. The commit queue holds
+COMMIT_QUEUE_DEPTH entries, one per complete hit and one per frame end, so a
+whole frame can wait in it while its frame context is still being walked.
+The hits of frame k are written into its frame context from the cycle after
+the release cycle of the walk of frame k-2, one hit every two cycles.
+
+The walk of frame k starts once its last hit has been written, at the
+earliest COMMIT_WALK_CYCLES cycles after the cycle of that write (after the
+scrub, if the frame was aborted), once the walk of frame k-1 has ended and
+once the emission rings have room for the frame. A frame of n hits reserves
+2n entries of the ID stack ring (F) and n entries of the cluster record ring
+from the start of its walk to the end of its emission. It uses one ID stack
+entry per hit and one per cluster and one record per cluster, and the next
+frame's entries follow directly after them. At most EMIT_FRAMES frames are
+between the start of their walk and the end of their emission. The emission of frame k starts once its walk has started and the
+emission of frame k-1 has ended.
 
 The walk spends exactly five cycles on every accepted hit, whatever the
 cluster topology. When the next frame is ready, its first walk slot follows
@@ -665,29 +704,52 @@ is ready.
 Sustained rates
 ^^^^^^^^^^^^^^^
 
+With the output always ready, the input is held back by three limits only:
+
+1. The output. A frame sends W + 2C + 2 beats of 64 bits in F and 4C + 4
+   beats of 32 bits in S, at one beat per cycle, W being the words of its
+   accepted hits and C its cluster count.
+2. The walk, at five cycles per hit with no gap between frames.
+3. The two frame contexts. The commits of frame k+2 start in the cycle after
+   the release cycle of the walk of frame k, take two cycles per hit, and its
+   walk starts at the earliest COMMIT_WALK_CYCLES cycles after its last
+   commit write.
+
+No other latency costs rate, because the commit queue, the emission rings and
+the payload segments overlap the work of consecutive frames. For equal frames of
+n hits (n of 4 or more) in W words with B output beats each, the sustained
+input is therefore min(1, W / 5n, W / B) words per cycle. A frame of 15-sample
+hits has W = 5n, so in S the walk keeps pace with a source that never pauses.
+
+For a sequence of frames of any sizes the bound is the rate of the ideal
+schedule below, in which the input is never held back and every limit above
+is met with equality. For frame k with n(k) hits, W(k) words and B(k) beats,
+with every term of a frame before the first taken as zero:
+
 .. list-table::
    :header-rows: 1
 
-   * - item
-     - rate
-   * - input, short term
-     - one word per cycle while the payload slot, the commit queue and the
-       frame context allow it
-   * - input, sustained, output always ready (S)
-     - min(1, W / 5n) words per cycle for frames of n hits in W words
-   * - output F, always ready
-     - W + 2C + 2 beats per frame at one beat per cycle, so F sustains at most
-       W / (W + 2C + 2) of full input load
-   * - output S
-     - 4C + 4 beats per frame
+   * - cycle
+     - ideal value
+   * - last word of frame k accepted, a(k)
+     - a(k-1) plus the input words of frame k
+   * - last commit write of frame k, c(k)
+     - max(a(k) + 2, r(k-2) + 2n(k))
+   * - first walk cycle of frame k, s(k)
+     - max(c(k) + COMMIT_WALK_CYCLES, r(k-1))
+   * - release of frame k, r(k)
+     - s(k) + 5n(k)
+   * - last output beat of frame k, o(k)
+     - max(o(k-1), s(k)) + B(k)
 
-A frame of 15-sample hits has W = 5n, so the walk keeps pace with the input.
-The commit queue lets the input run ahead of a frame context that is still
-being walked, so a source sending 15-sample hits without gaps is not stalled
-by the contexts in S as long as no frame has more hits than the frame after
-it. A frame larger than the next one stalls the input for up to five cycles
-per hit of the difference, because the frame after next must wait for its
-context.
+The bound over frames j+1 to m is the sum of their W(k) divided by the
+largest of a(m) - a(j), r(m) - r(j) and o(m) - o(j). The measured rate over
+the same frames is their words divided by the cycles between the last output
+beat of frame j and that of frame m, which is the rate at which the input is
+taken once the buffers in front of the output are full. The testbench also
+reports the words accepted per cycle between the last input words of frames
+j and m, which differs from the output-side rate only by the frames held
+inside the block at the two ends of the window.
 
 Requests that meet
 ------------------
@@ -705,12 +767,13 @@ Requests that meet
      - each commit reads the cell and writes it in the next cycle, so the
        later hit sees the earlier write and no write is ever in flight at a
        read
-   * - walk writes and emitter reads on one emission buffer
+   * - walk writes and emitter reads on one RAM of an emission ring
      - the write goes first and the emitter's read waits a cycle. The output
        order is unchanged
-   * - output stalled with every payload slot and both emission buffers full
-     - s_axis_tready falls once the commit queue is full or no payload slot
-       is free. No word is lost and every frame leaves complete and in order
+   * - output stalled with the payload, both frame contexts, the emission
+       rings and the commit queue full
+     - s_axis_tready falls once the commit queue is full or the next word
+       needs a payload segment and none is free. No word is lost and every frame leaves complete and in order
        when the output resumes
    * - register write in mid-frame
      - takes effect from the next frame's first word
@@ -735,12 +798,54 @@ the next read.
 RAM wrapper
 ^^^^^^^^^^^
 
-``hrl_ram_sp #(DEPTH, WIDTH)`` has ports clk, en, we, addr, wdata and rdata.
+Every RAM is an instance of the single-port wrapper ``hrl_ram_sp #(DEPTH,
+WIDTH)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - description
+   * - clk
+     - logic
+     - free-running clock
+   * - rst_n
+     - logic
+     - active-low asynchronous reset of the read tracking flop
+   * - en
+     - logic
+     - access in this cycle
+   * - we
+     - logic
+     - the access is a write
+   * - addr
+     - [$clog2(DEPTH)-1:0]
+     - word address
+   * - wdata
+     - [WIDTH-1:0]
+     - write data
+   * - rdata
+     - [WIDTH-1:0]
+     - read data
+
 A read (en high, we low) presents the word on rdata in the next cycle and
 holds it until the next read. A write (en and we high) stores wdata and leaves
-rdata undefined. In simulation the contents start random. In synthesis
-(``SYNTHESIS`` defined) arrays over 4,096 bits are built from the flow's
-fakeram7_2048x39 macros.
+rdata undefined until the next read. Reset does not change the contents, and
+rdata is undefined from reset to the first read. In simulation the contents
+start random, and rdata is scrambled after every write.
+
+Arrays of 4,096 bits or less are built from flops. Larger arrays are built
+from fakeram7_2048x39 macros in rows of 2,048 words, with as many 39-bit
+columns as the width needs. Each row is clocked through its own
+``hrl_clkgate``, enabled when en is high and addr selects the row, so a macro
+sees a clock edge only in a cycle in which it is read or written. The read
+tracking flop (set in the cycle after a read), the row select of the last
+read and the read data hold flops run on the free-running clock. The hold
+flops take the macro output in the cycle after a read, so rdata never depends
+on a macro that is not clocked. Nothing in the wrapper needs a clock edge in
+reset, and a row gate is open in reset only while its en is high. The
+simulation model places the same gates in front of its arrays.
 
 ingest to ctl
 ^^^^^^^^^^^^^
@@ -757,40 +862,76 @@ ingest to ctl
    * - ctl_ingest_cfg
      - ctrl_cfg_t
      - live CTRL fields, sampled by ingest at each frame's first word
-   * - ctl_ingest_slot_free
+   * - ctl_ingest_payload_free, ctl_ingest_payload_segments
+     - pulse, [FRAME_SEGMENTS_W-1:0]
+     - F: the emission of a frame has ended and its payload segments, the
+       oldest ones held, are free again. Low in S
+   * - ingest_ctl_payload_busy
      - logic
-     - F: the payload slot of the next frame to be parsed is free. A
-       frame_start pulse is reflected from the cycle after the pulse. Tied
-       high in S
-   * - ingest_ctl_frame_start
-     - pulse
-     - the first word of a frame was accepted (F: its payload slot is taken)
+     - F: a payload segment holds a frame (STATUS.PAYLOAD_BUSY). A flop, high
+       from the cycle of a frame's first payload word write up to and
+       including the cycle of the free pulse that returns the last held
+       segment. Low in S
    * - ingest_ctl_frame_in
      - pulse
      - a word with tlast was accepted (FRAMES_IN)
    * - ingest_ctl_fill_req
      - level
-     - the commit stage holds the first entry of a frame without a context
+     - the head of the commit queue is the first entry of a frame without a
+       context
    * - ctl_ingest_fill_grant
      - pulse
-     - the frame context of that frame is now allocated to it. Commits may
-       start in the next cycle
+     - the frame context of that frame is now allocated to it. Commits start
+       in this cycle
    * - ingest_ctl_fill_done
      - pulse
-     - the frame-end token left the commit stage and every commit of the
+     - the frame-end token has left the commit queue and every commit of the
        frame is written
    * - ingest_ctl_fill_summary
      - fill_summary_t
-     - valid with fill_done: committed hits, dropped count, flags, shift.
-       dropped is the frame record's DROPPED, so for an aborted frame it
-       counts every hit header parsed up to the aborting word
+     - valid with fill_done: committed hits, dropped count, flags, shift and
+       (F) the payload segments the frame took. dropped is the frame
+       record's DROPPED, so for an aborted frame it counts every hit header
+       parsed up to the aborting word
+
+ingest_ctl_fill_done is high in the cycle after the frame-end token leaves
+the commit queue. The token needs no cell access and leaves at the earliest
+in the cycle of the frame's last commit write, so fill_done follows that
+write by at least one cycle. It follows it by exactly one cycle when the
+token is at the head of the queue in the cycle of that write. For a frame
+without commits, fill_done comes at the earliest one cycle after the grant.
+The commit queue is empty after reset and no word is accepted during INIT,
+so commits never start before INIT has finished.
 
 ingest to store, pend and hitbuf (commit)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
+Parse pushes complete hits and frame ends into the commit queue, at most
+one entry per cycle, and the commit stage takes them in order. A hit entry
+(commit_hit_t in a commit_entry_t) holds the channel, bin, charge and peak
+and, in F, the payload pointer. A frame-end entry holds the fill summary. A
+word that ends both a hit and its frame gives the hit first and the frame end
+in the next cycle.
+
+s_axis_tready is ctl_ingest_enable and a ready flop, which is reset low. The
+flop is set for the next cycle when two conditions hold. First, the queue
+has room for its entries, the entries still in parse and two entries each
+for the word accepted in this cycle and for the next word, ignoring a pop in
+this cycle. Second, in F, the free payload segments cover the segments these
+two words can still take. A word takes a segment when its frame holds none
+with room left, so the two words can take one segment, or two when the word
+accepted in this cycle has tlast and the next word starts a frame.
+
+In F, parse writes every word of a kept hit into the payload. A frame's
+first word write takes the next segment in ring order at offset 0, a full
+segment is followed by offset 0 of the next one, and a frame leaves its last
+segment at its end, so the next frame starts on a fresh segment.
+
 A commit reads the hit's cell in one cycle and, in the next, writes the cell
 (unless taken), writes the hit table row and pointer table row and sets the
-pend bit. The next commit's read follows in the cycle after that.
+pend bit. The next commit's read follows in the cycle after that. The hit
+number is the count of the frame's earlier commits, and the collision bit of
+the hit table row is set by the commit stage from the cell it reads.
 
 .. list-table::
    :header-rows: 1
@@ -821,10 +962,10 @@ pend bit. The next commit's read follows in the cycle after that.
        ingest_hitbuf_ptr_wdata
      - logic, logic, [HIT_W-1:0], payload_ptr_t
      - pointer table write (F)
-   * - ingest_hitbuf_word_en, ingest_hitbuf_word_slot,
-       ingest_hitbuf_word_addr, ingest_hitbuf_word_wdata
-     - logic, [SLOT_W-1:0], [SLOT_ADDR_W-1:0], [63:0]
-     - payload word write (F)
+   * - ingest_hitbuf_word_en, ingest_hitbuf_word_addr,
+       ingest_hitbuf_word_wdata
+     - logic, payload_addr_t, [63:0]
+     - payload word write (F), {segment, offset}
    * - ingest_pend_set_en, ingest_pend_set_hit
      - [NUM_CTX-1:0], [HIT_W-1:0]
      - set one pend bit
@@ -916,7 +1057,8 @@ ctl, walk and emit
    * - ctl_walk_frame_valid, ctl_walk_frame
      - logic, frame_desc_t
      - the next frame in order is ready for its walk (filled, scrubbed if
-       aborted, encoder settled, emission buffer free). Held until taken
+       aborted, encoder settled) and the emission rings and the frame queue
+       have room for it. Held until taken
    * - walk_ctl_frame_take
      - pulse
      - the walk takes the frame, in the cycle its first slot starts (or, for
@@ -934,22 +1076,41 @@ ctl, walk and emit
    * - walk_emit_frame_end
      - pulse
      - the frame's last hit event has been sent
-   * - emit_hitbuf_word_en, emit_hitbuf_word_slot, emit_hitbuf_word_addr
-     - logic, [SLOT_W-1:0], [SLOT_ADDR_W-1:0]
-     - payload word read (F)
+   * - emit_hitbuf_word_en, emit_hitbuf_word_addr
+     - logic, payload_addr_t
+     - payload word read (F). The words of a hit run on from offset 2,047
+       of a segment to offset 0 of the next segment in ring order
    * - hitbuf_emit_word_rdata
      - [63:0]
      - payload word
-   * - emit_ctl_frame_done, emit_ctl_frame_ebuf, emit_ctl_frame_slot
-     - pulse, logic, [SLOT_W-1:0]
-     - the last beat of a frame record was taken. The emission buffer and
-       payload slot are free
+   * - emit_ctl_frame_done, emit_ctl_frame_hits, emit_ctl_frame_segments
+     - pulse, [HIT_COUNT_W-1:0], [FRAME_SEGMENTS_W-1:0]
+     - the last beat of a frame record was taken. The hit count is the
+       descriptor's, so ctl returns the frame's ring reservation, and the
+       segment count goes to ingest with ctl_ingest_payload_free
    * - emit_ctl_cluster_sent, emit_ctl_cluster_collision
      - pulse, logic
      - a cluster record's last beat was taken (CLUSTERS, COLLISIONS)
    * - walk_ctl_active
      - logic
      - high while a walk slot is in progress (STATUS.WALK_ACTIVE)
+
+ctl counts the hits reserved by the frames between their take and their
+emission's end, and the frames themselves. It offers a frame of n hits only
+when 2(reserved + n) is at most STACK_RING_DEPTH (F), reserved + n is at most
+RECORD_RING_DEPTH and fewer than EMIT_FRAMES frames are in emission, counting
+the take and the frame done of the same cycle. A frame whose fill ends with
+ingest_ctl_fill_done in cycle t is offered in cycle t + 3 at the earliest,
+and a frame offered in cycle t has its first walk slot in cycle t + 2 when
+the walk is free. With fill_done one cycle after the last commit write, as
+ingest gives it when the frame-end token directly follows the last hit, the
+first walk slot comes COMMIT_WALK_CYCLES after that write.
+
+Emit keeps the ring positions itself. The entries of consecutive frames follow
+each other in the rings without a gap, so the frames in emission never use
+more of a ring than they reserved. A frame's summary (descriptor fields and
+cluster count) waits in the frame queue from the end of its walk until the
+emitter has read its clusters.
 
 Each hit event follows the pend clear of its hit by four cycles.
 walk_emit_frame_end falls in the release cycle. walk_emit_frame_start follows

@@ -16,6 +16,11 @@ package hrl_pkg;
   localparam int unsigned CH_W = 4;
   localparam int unsigned BIN_W = 3;
   localparam int unsigned HIT_W = 4;
+`elsif HRL_LAYOUT
+  // layout size: 256 hits a frame, full channel and bin count
+  localparam int unsigned CH_W = 8;
+  localparam int unsigned BIN_W = 6;
+  localparam int unsigned HIT_W = 8;
 `else
   localparam int unsigned CH_W = 8;
   localparam int unsigned BIN_W = 6;
@@ -47,9 +52,16 @@ package hrl_pkg;
   localparam int unsigned SLOT_ADDR_W = HIT_W + 3;
   localparam int unsigned SLOT_WORDS = 1 << SLOT_ADDR_W;
 
-  // frame contexts, emission buffers
+  // payload segments (F); a frame starts on a free segment and takes up to four in ring order
+  localparam int unsigned PAYLOAD_SEGMENTS = 12;
+  localparam int unsigned SEGMENT_W = 4;
+  localparam int unsigned SEGMENT_ADDR_W = HIT_W + 1;
+  localparam int unsigned SEGMENT_WORDS = 1 << SEGMENT_ADDR_W;
+  localparam int unsigned FRAME_SEGMENTS_MAX = 4;
+  localparam int unsigned FRAME_SEGMENTS_W = 3;
+
+  // frame contexts
   localparam int unsigned NUM_CTX = 2;
-  localparam int unsigned NUM_EBUF = 2;
 
   // cell banks: bank {channel[0], bin[1:0]}, address {channel[CH_W-1:1], bin[BIN_W-1:2]}
   localparam int unsigned NUM_BANKS = 8;
@@ -64,19 +76,28 @@ package hrl_pkg;
   localparam int unsigned CENTROID_W = 16;
   localparam int unsigned CENTROID_FRAC_W = 6;
 
-  // emission buffer
+  // id stack entries of one frame, a hit and at most one header per hit
   localparam int unsigned STACK_ADDR_W = HIT_W + 1;
   localparam int unsigned STACK_DEPTH = 1 << STACK_ADDR_W;
+
+  // emission rings shared by consecutive frames, sized for three maximum reservations and more
+  localparam int unsigned STACK_RING_ADDR_W = HIT_W + 3;
+  localparam int unsigned STACK_RING_DEPTH = 1 << STACK_RING_ADDR_W;
+  localparam int unsigned RECORD_RING_ADDR_W = HIT_W + 2;
+  localparam int unsigned RECORD_RING_DEPTH = 1 << RECORD_RING_ADDR_W;
+  localparam int unsigned EMIT_FRAMES_W = HIT_W + 2;
+  localparam int unsigned EMIT_FRAMES = 1 << EMIT_FRAMES_W;
 
   // frame bookkeeping
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned FRAME_COUNT_W = 16;
 
-  // ingest commit queue, in hits and frame-end tokens
-  localparam int unsigned COMMIT_QUEUE_DEPTH = 4;
+  // ingest commit queue, in hits and frame-end tokens, in two RAM banks of MAX_HITS entries
+  localparam int unsigned COMMIT_QUEUE_DEPTH = 2 * MAX_HITS;
 
   // walk
   localparam int unsigned WALK_SLOT_CYCLES = 5;
+  localparam int unsigned COMMIT_WALK_CYCLES = 6;
   localparam int unsigned DRAIN_OFFSET = 1;
   localparam int unsigned ENCODER_LATENCY = 2;
 
@@ -151,35 +172,56 @@ package hrl_pkg;
     logic [SAMPLE_W-1:0]     peak;
   } hit_row_t;
 
+  // payload word address (F)
+  typedef struct packed {
+    logic [SEGMENT_W-1:0]      segment;
+    logic [SEGMENT_ADDR_W-1:0] offset;
+  } payload_addr_t;
+
   // pointer table row (F)
   typedef struct packed {
-    logic [SLOT_ADDR_W-1:0] start;
+    payload_addr_t          start;
     logic [HIT_WORDS_W-1:0] words;
   } payload_ptr_t;
 
+  // complete hit in the commit queue; the collision bit is added at commit
+  typedef struct packed {
+    logic [CH_W-1:0]         channel;
+    logic [BIN_W-1:0]        bin;
+    logic [HIT_CHARGE_W-1:0] charge;
+    logic [SAMPLE_W-1:0]     peak;
+  } commit_hit_t;
+
   // per-frame summary at the end of fill
   typedef struct packed {
-    logic [HIT_COUNT_W-1:0]   committed;
-    logic [FRAME_COUNT_W-1:0] dropped;
-    logic                     overflow;
-    logic                     abort;
-    logic                     format_error;
-    logic [SHIFT_W-1:0]       tbin_shift;
+    logic [HIT_COUNT_W-1:0]      committed;
+    logic [FRAME_COUNT_W-1:0]    dropped;
+    logic                        overflow;
+    logic                        abort;
+    logic                        format_error;
+    logic [SHIFT_W-1:0]          tbin_shift;
+    logic [FRAME_SEGMENTS_W-1:0] payload_segments;
   } fill_summary_t;
+
+  // commit queue entry; a frame end carries its fill summary in the low bits of hit
+  typedef struct packed {
+    logic         frame_end;
+    commit_hit_t  hit;
+    payload_ptr_t ptr;
+  } commit_entry_t;
 
   // frame descriptor from sequencing to walk and emit
   typedef struct packed {
-    logic                     ctx;
-    logic                     ebuf;
-    logic [SLOT_W-1:0]        slot;
-    logic [HIT_COUNT_W-1:0]   hits;
-    logic [SEQ_W-1:0]         frame_seq;
-    logic                     first_after_reset;
-    logic [FRAME_COUNT_W-1:0] dropped;
-    logic                     overflow;
-    logic                     abort;
-    logic                     format_error;
-    logic [SHIFT_W-1:0]       tbin_shift;
+    logic                        ctx;
+    logic [FRAME_SEGMENTS_W-1:0] payload_segments;
+    logic [HIT_COUNT_W-1:0]      hits;
+    logic [SEQ_W-1:0]            frame_seq;
+    logic                        first_after_reset;
+    logic [FRAME_COUNT_W-1:0]    dropped;
+    logic                        overflow;
+    logic                        abort;
+    logic                        format_error;
+    logic [SHIFT_W-1:0]          tbin_shift;
   } frame_desc_t;
 
   // cluster side of a visited hit
