@@ -31,9 +31,9 @@ filelist = rtl/hrl_$(shell echo $(1) | tr FS fs).f
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*.f)
 TB_SOURCES := $(wildcard dv/tb/*.sv dv/checkers/*.sv)
 
-# hrl_hitbuf is not part of build S, so its checker has nothing to bind to
+# hrl_hitbuf is not part of build S, so the checkers that name it are left out
 CHECKERS_F := $(wildcard dv/checkers/*.sv)
-CHECKERS_S := $(filter-out %/hrl_hitbuf_checker.sv,$(CHECKERS_F))
+CHECKERS_S := $(filter-out %/hrl_hitbuf_checker.sv %/hrl_power_payload_checker.sv,$(CHECKERS_F))
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique \

@@ -153,6 +153,7 @@ module hrl_idstore
           .WIDTH($bits(cell_t))
       ) u_bank (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (cell_req.en),
           .we   (cell_req.we),
           .addr (cell_req.addr),
@@ -192,6 +193,7 @@ module hrl_idstore
         .WIDTH($bits(hit_row_t))
     ) u_hit_table (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (row_req.en),
         .we   (row_req.we),
         .addr (row_req.addr),

@@ -4,6 +4,7 @@ module hrl_ram_sp #(
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -11,11 +12,13 @@ module hrl_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+  localparam int unsigned MACRO_DEPTH = 2048;
+  localparam int unsigned MACRO_ADDR_W = 11;
+
 `ifndef SYNTHESIS
 
   localparam int unsigned RANDOM_CHUNKS = (WIDTH + 31) / 32;
-
-  logic [WIDTH-1:0] mem[DEPTH];
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -26,101 +29,172 @@ module hrl_ram_sp #(
     return word;
   endfunction
 
-  // random power-up contents
-  initial begin
-    for (int unsigned word = 0; word < DEPTH; word++) begin
-      mem[word] = random_word();
-    end
-  end
-
-  // a plain always block, because always_ff may not share mem with the initial fill
-  always @(posedge clk) begin
-    if (en && we) begin
-      mem[addr] <= wdata;
-    end
-  end
-
-  // read data is undefined after a write, so it is scrambled to catch users that rely on it
-  always_ff @(posedge clk) begin
-    if (en) begin
-      rdata <= we ? random_word() : mem[addr];
-    end
-  end
-
-`else
-
-  localparam int unsigned MACRO_DEPTH = 2048;
-  localparam int unsigned MACRO_WIDTH = 39;
-  localparam int unsigned MACRO_ADDR_W = 11;
-  localparam int unsigned FLOP_BITS_MAX = 4096;
+`endif
 
   if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
 
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
-    localparam int unsigned LINE_W = COLS * MACRO_WIDTH;
+    localparam int unsigned ROW_DEPTH = (ROWS > 1) ? MACRO_DEPTH : DEPTH;
+    localparam int unsigned ROW_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? MACRO_ADDR_W : ADDR_W;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [ROW_ADDR_W-1:0] row_addr;
     logic [ROW_W-1:0] row_sel;
-    logic [LINE_W-1:0] macro_wdata;
-    logic [LINE_W-1:0] macro_rdata[ROWS];
-    logic [ROW_W-1:0] row_sel_s1;
+    logic [WIDTH-1:0] row_rdata[ROWS];
     logic read_s1;
+    logic [ROW_W-1:0] row_sel_s1;
     logic [WIDTH-1:0] rdata_hold_s1;
 
     // address split
-    if (ADDR_W > MACRO_ADDR_W) begin : g_rows
-      assign macro_addr = addr[MACRO_ADDR_W-1:0];
-      assign row_sel = ROW_W'(addr[ADDR_W-1:MACRO_ADDR_W]);
+    if (ROWS > 1) begin : g_rows
+      assign row_addr = addr[ROW_ADDR_W-1:0];
+      assign row_sel  = ROW_W'(addr[ADDR_W-1:ROW_ADDR_W]);
     end else begin : g_one_row
-      assign macro_addr = MACRO_ADDR_W'(addr);
-      assign row_sel = '0;
+      assign row_addr = addr;
+      assign row_sel  = '0;
     end
 
-    assign macro_wdata = LINE_W'(wdata);
-
-    // macro array
+    // array rows, each on its own gated clock so that a macro sees an edge only when accessed
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
+      logic row_gclk;
 
       assign row_en = en && (row_sel == ROW_W'(row));
 
+      hrl_clkgate u_gate (
+          .clk    (clk),
+          .en     (row_en),
+          .test_en(1'b0),
+          .gclk   (row_gclk)
+      );
+
+`ifdef SYNTHESIS
+
+      localparam int unsigned MACRO_WIDTH = 39;
+      localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam int unsigned LINE_W = COLS * MACRO_WIDTH;
+
+      logic [LINE_W-1:0] macro_wdata;
+      logic [LINE_W-1:0] macro_rdata;
+
+      assign macro_wdata = LINE_W'(wdata);
+
+      // ce_in stays on the enable, so the contents are safe while test_en holds the gate open
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_2048x39 u_macro (
-            .clk    (clk),
+            .clk    (row_gclk),
             .ce_in  (row_en),
             .we_in  (we),
-            .addr_in(macro_addr),
+            .addr_in(MACRO_ADDR_W'(row_addr)),
             .wd_in  (macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (macro_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+            .rd_out (macro_rdata[col*MACRO_WIDTH+:MACRO_WIDTH])
         );
+      end
+
+      assign row_rdata[row] = macro_rdata[WIDTH-1:0];
+
+`else
+
+      logic [WIDTH-1:0] mem[ROW_DEPTH];
+      logic [WIDTH-1:0] macro_rdata_s1;
+
+      // random power-up contents
+      initial begin
+        for (int unsigned word = 0; word < ROW_DEPTH; word++) begin
+          mem[word] = random_word();
+        end
+      end
+
+      // a plain always block, because always_ff may not share mem with the initial fill
+      always @(posedge row_gclk) begin
+        if (row_en && we) begin
+          mem[row_addr] <= wdata;
+        end
+      end
+
+      // like the macro, the output is undefined after a write or an edge without an access
+      always_ff @(posedge row_gclk) begin
+        macro_rdata_s1 <= (row_en && !we) ? mem[row_addr] : random_word();
+      end
+
+      assign row_rdata[row] = macro_rdata_s1;
+
+`endif
+
+    end
+
+    // read tracking and output hold, on the free-running clock
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_s1 <= 1'b0;
+      end else begin
+        read_s1 <= en && !we;
       end
     end
 
-    // read row select and output hold
-    always_ff @(posedge clk) begin
-      read_s1 <= en && !we;
-    end
-
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_sel_s1 <= '0;
+      end else if (en && !we) begin
         row_sel_s1 <= row_sel;
       end
     end
 
-    // the macro output is not specified while ce_in is low, so the last read is kept in flops
+`ifdef SYNTHESIS
+
     always_ff @(posedge clk) begin
       if (read_s1) begin
-        rdata_hold_s1 <= macro_rdata[row_sel_s1][WIDTH-1:0];
+        rdata_hold_s1 <= row_rdata[row_sel_s1];
       end
     end
 
-    assign rdata = read_s1 ? macro_rdata[row_sel_s1][WIDTH-1:0] : rdata_hold_s1;
+`else
+
+    // a write scrambles the held word, so that users relying on rdata after a write are caught
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        rdata_hold_s1 <= random_word();
+      end else if (read_s1) begin
+        rdata_hold_s1 <= row_rdata[row_sel_s1];
+      end
+    end
+
+`endif
+
+    assign rdata = read_s1 ? row_rdata[row_sel_s1] : rdata_hold_s1;
 
   end else begin : g_flop
 
     logic [WIDTH-1:0] mem[DEPTH];
+
+    // verilator lint_off UNUSEDSIGNAL
+    // a flop array holds no control state
+    logic reset_unused;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign reset_unused = rst_n;
+
+`ifndef SYNTHESIS
+
+    initial begin
+      for (int unsigned word = 0; word < DEPTH; word++) begin
+        mem[word] = random_word();
+      end
+    end
+
+    always @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        rdata <= we ? random_word() : mem[addr];
+      end
+    end
+
+`else
 
     always_ff @(posedge clk) begin
       if (en && we) begin
@@ -134,8 +208,8 @@ module hrl_ram_sp #(
       end
     end
 
-  end
-
 `endif
+
+  end
 
 endmodule

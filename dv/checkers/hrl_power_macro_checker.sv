@@ -1,0 +1,361 @@
+module hrl_power_macro_checker
+  import hrl_pkg::*;
+  import hrl_emit_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_F
+) (
+    input logic                          clk,
+    input logic                          rst_sync_n,
+    input logic                          store_ctl_init_busy,
+    input logic        [    NUM_CTX-1:0] ctl_pend_gate_en,
+    input logic                          walk_ctl_frame_take,
+    input frame_desc_t                   ctl_walk_frame,
+    input logic                          emit_ctl_cluster_sent,
+    input logic                          emit_ctl_frame_done,
+    input logic        [HIT_COUNT_W-1:0] emit_ctl_frame_hits
+);
+
+  localparam int unsigned MACRO_DEPTH = 2048;
+  localparam int unsigned MACRO_WIDTH = 39;
+  localparam int unsigned QUEUE_BANKS = 2;
+  localparam int unsigned RECORD_ROWS = (RECORD_RING_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned FRAME_ROWS = (EMIT_FRAMES + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam bit HAS_PAYLOAD = (BUILD == BUILD_F);
+
+  // ring occupancy model: a frame reserves 2n ID entries and n records from its walk take to the
+  // end of its emission, and leaves n + C ID entries and C records behind
+  int unsigned reserved_hits;
+  int unsigned emit_frames;
+  int unsigned id_tail;
+  int unsigned record_tail;
+  int unsigned frame_clusters;
+
+  logic [NUM_CTX-1:0] ctx_idle;
+  logic [STACK_BANKS-1:0] id_owned;
+  logic [RECORD_ROWS-1:0] record_owned;
+  logic reset_held;
+
+  // gated clock edges per RAM row, weighted by the macros of the row at the end
+  longint unsigned cycles;
+  longint unsigned bank_edges[NUM_CTX][NUM_BANKS];
+  longint unsigned table_edges[NUM_CTX];
+  longint unsigned queue_edges[QUEUE_BANKS];
+  longint unsigned id_edges[STACK_BANKS];
+  longint unsigned record_edges[RECORD_ROWS];
+  longint unsigned frame_edges[FRAME_ROWS];
+  int unsigned queue_macros;
+  int unsigned id_macros;
+  int unsigned frame_macros;
+
+  // filled in by the payload checker in F
+  longint unsigned pointer_enables[NUM_CTX];
+  longint unsigned payload_enables;
+  int unsigned payload_macros = 0;
+
+  function automatic int unsigned columns(input int unsigned width);
+    return (width + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  endfunction
+
+  // a circular window of a ring that overlaps one macro row
+  function automatic logic window_covers(input int unsigned tail, input int unsigned length,
+                                         input int unsigned depth, input int unsigned row);
+    int unsigned low;
+    int unsigned high;
+    low  = row * MACRO_DEPTH;
+    high = low + MACRO_DEPTH;
+    if (length == 0) begin
+      return 1'b0;
+    end
+    return ((tail < high) && (low < tail + length))
+        || ((tail < high + depth) && (low + depth < tail + length));
+  endfunction
+
+  // A context owns no RAM while its pend clock gate is closed, which ctl keeps open from the fill
+  // grant to the walk release. INIT writes every bank of both contexts.
+  assign ctx_idle = ~ctl_pend_gate_en & {NUM_CTX{!store_ctl_init_busy}};
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
+      id_owned[bank] = window_covers(id_tail, 2 * reserved_hits, STACK_RING_DEPTH, bank);
+    end
+    for (int unsigned row = 0; row < RECORD_ROWS; row++) begin
+      record_owned[row] = window_covers(record_tail, reserved_hits, RECORD_RING_DEPTH, row);
+    end
+  end
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      reserved_hits  <= 0;
+      emit_frames    <= 0;
+      id_tail        <= 0;
+      record_tail    <= 0;
+      frame_clusters <= 0;
+    end else begin
+      reserved_hits <= reserved_hits + (walk_ctl_frame_take ? int'(ctl_walk_frame.hits) : 0)
+          - (emit_ctl_frame_done ? int'(emit_ctl_frame_hits) : 0);
+      emit_frames <= emit_frames + int'(walk_ctl_frame_take) - int'(emit_ctl_frame_done);
+      if (emit_ctl_frame_done) begin
+        frame_clusters <= 0;
+        id_tail <= (id_tail + int'(emit_ctl_frame_hits) + frame_clusters
+            + int'(emit_ctl_cluster_sent)) % STACK_RING_DEPTH;
+        record_tail <= (record_tail + frame_clusters + int'(emit_ctl_cluster_sent))
+            % RECORD_RING_DEPTH;
+      end else if (emit_ctl_cluster_sent) begin
+        frame_clusters <= frame_clusters + 1;
+      end
+    end
+  end
+
+  // The reset must have been seen at one edge before, so that every control flop holds its reset
+  // value. The cell banks are left out because INIT runs in reset.
+  initial reset_held = 1'b0;
+
+  always @(posedge clk) begin
+    reset_held <= !rst_sync_n;
+  end
+
+  always @(negedge clk) begin
+    if (rst_sync_n) begin
+      cycles++;
+    end
+  end
+
+  // cell banks and hit tables
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      logic bank_gclk;
+
+      assign bank_gclk = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.g_macro.g_row[0].row_gclk;
+
+      a_idle_ctx_bank_unclocked :
+      assert property (@(posedge bank_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
+
+      always @(posedge bank_gclk) begin
+        if (rst_sync_n) begin
+          bank_edges[ctx][bank]++;
+        end
+      end
+    end
+
+    logic table_gclk;
+
+    assign table_gclk = u_idstore.g_ctx[ctx].u_hit_table.g_macro.g_row[0].row_gclk;
+
+    a_idle_ctx_table_unclocked :
+    assert property (@(posedge table_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
+
+    a_reset_table_unclocked :
+    assert property (@(posedge table_gclk) rst_sync_n || !reset_held);
+
+    always @(posedge table_gclk) begin
+      if (rst_sync_n) begin
+        table_edges[ctx]++;
+      end
+    end
+  end
+
+  // commit queue, clocked only while it holds entries or takes one
+  for (genvar bank = 0; bank < QUEUE_BANKS; bank++) begin : g_queue
+    logic queue_gclk;
+
+    assign queue_gclk = u_ingest.u_queue.g_bank[bank].u_bank.g_macro.g_row[0].row_gclk;
+
+    a_empty_queue_unclocked :
+    assert property (@(posedge queue_gclk) disable iff (!rst_sync_n)
+        u_ingest.u_queue.count != '0 || u_ingest.u_queue.push_en);
+
+    a_reset_queue_unclocked :
+    assert property (@(posedge queue_gclk) rst_sync_n || !reset_held);
+
+    always @(posedge queue_gclk) begin
+      if (rst_sync_n) begin
+        queue_edges[bank]++;
+      end
+    end
+  end
+
+  // record ring and frame queue of emit
+  for (genvar row = 0; row < RECORD_ROWS; row++) begin : g_record
+    logic record_gclk;
+
+    assign record_gclk = u_emit.u_record.g_macro.g_row[row].row_gclk;
+
+    a_free_record_row_unclocked :
+    assert property (@(posedge record_gclk) disable iff (!rst_sync_n) record_owned[row]);
+
+    a_reset_record_unclocked :
+    assert property (@(posedge record_gclk) rst_sync_n || !reset_held);
+
+    always @(posedge record_gclk) begin
+      if (rst_sync_n) begin
+        record_edges[row]++;
+      end
+    end
+  end
+
+  for (genvar row = 0; row < FRAME_ROWS; row++) begin : g_frames
+    logic frame_gclk;
+
+    assign frame_gclk = u_emit.u_frames.u_ram.g_macro.g_row[row].row_gclk;
+
+    a_empty_frames_unclocked :
+    assert property (@(posedge frame_gclk) disable iff (!rst_sync_n) emit_frames != 0);
+
+    a_reset_frames_unclocked :
+    assert property (@(posedge frame_gclk) rst_sync_n || !reset_held);
+
+    always @(posedge frame_gclk) begin
+      if (rst_sync_n) begin
+        frame_edges[row]++;
+      end
+    end
+  end
+
+  // ID stack ring, F only
+  if (HAS_PAYLOAD) begin : g_id
+    for (genvar bank = 0; bank < STACK_BANKS; bank++) begin : g_bank
+      logic id_gclk;
+
+      assign id_gclk = u_emit.g_idstack.g_bank[bank].u_idstack.g_macro.g_row[0].row_gclk;
+
+      a_free_id_bank_unclocked :
+      assert property (@(posedge id_gclk) disable iff (!rst_sync_n) id_owned[bank]);
+
+      a_reset_id_unclocked :
+      assert property (@(posedge id_gclk) rst_sync_n || !reset_held);
+
+      always @(posedge id_gclk) begin
+        if (rst_sync_n) begin
+          id_edges[bank]++;
+        end
+      end
+    end
+
+    initial begin
+      id_macros = columns($bits(u_emit.g_idstack.g_bank[0].u_idstack.rdata));
+    end
+  end else begin : g_no_id
+    initial begin
+      id_macros = 0;
+    end
+  end
+
+  initial begin
+    cycles = 0;
+    payload_enables = 0;
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_edges[ctx][bank] = 0;
+      end
+      table_edges[ctx] = 0;
+      pointer_enables[ctx] = 0;
+    end
+    for (int unsigned bank = 0; bank < QUEUE_BANKS; bank++) begin
+      queue_edges[bank] = 0;
+    end
+    for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
+      id_edges[bank] = 0;
+    end
+    for (int unsigned row = 0; row < RECORD_ROWS; row++) begin
+      record_edges[row] = 0;
+    end
+    for (int unsigned row = 0; row < FRAME_ROWS; row++) begin
+      frame_edges[row] = 0;
+    end
+    queue_macros = columns($bits(u_ingest.u_queue.g_bank[0].u_bank.rdata));
+    frame_macros = columns($bits(u_emit.u_frames.u_ram.rdata));
+  end
+
+  final begin
+    string case_path;
+    string case_name;
+    string groups;
+    longint unsigned group;
+    longint unsigned total;
+    int unsigned macros;
+    real per_cycle;
+    if (!$value$plusargs("case=%s", case_path)) begin
+      case_path = "unnamed";
+    end
+    case_name = case_path;
+    for (int index = case_path.len() - 1; index >= 0; index--) begin
+      if (case_path[index] == "/") begin
+        case_name = case_path.substr(index + 1, case_path.len() - 1);
+        break;
+      end
+    end
+
+    total  = 0;
+    groups = "";
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      group = 0;
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        group += bank_edges[ctx][bank] * longint'(columns($bits(cell_t)));
+      end
+      total += group;
+      groups = {groups, $sformatf(", ctx%0d banks %0d", ctx, group)};
+      group  = table_edges[ctx] * longint'(columns($bits(hit_row_t)));
+      total += group;
+      groups = {groups, $sformatf(" table %0d", group)};
+      if (HAS_PAYLOAD) begin
+        total += pointer_enables[ctx];
+        groups = {groups, $sformatf(" pointers %0d", pointer_enables[ctx])};
+      end
+    end
+
+    if (HAS_PAYLOAD) begin
+      total += payload_enables;
+      groups = {groups, $sformatf(", payload %0d", payload_enables)};
+    end
+
+    group = 0;
+    for (int unsigned bank = 0; bank < QUEUE_BANKS; bank++) begin
+      group += queue_edges[bank] * longint'(queue_macros);
+    end
+    total += group;
+    groups = {groups, $sformatf(", queue %0d", group)};
+
+    group  = 0;
+    for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
+      group += id_edges[bank] * longint'(id_macros);
+    end
+    total += group;
+    groups = {groups, $sformatf(", id ring %0d", group)};
+
+    group  = 0;
+    for (int unsigned row = 0; row < RECORD_ROWS; row++) begin
+      group += record_edges[row] * longint'(columns(RECORD_W));
+    end
+    total += group;
+    groups = {groups, $sformatf(", record ring %0d", group)};
+
+    group  = 0;
+    for (int unsigned row = 0; row < FRAME_ROWS; row++) begin
+      group += frame_edges[row] * longint'(frame_macros);
+    end
+    total += group;
+    groups = {groups, $sformatf(", frame queue %0d", group)};
+
+    macros = NUM_CTX * (NUM_BANKS * columns($bits(cell_t)) + columns($bits(hit_row_t))) +
+        QUEUE_BANKS * queue_macros + STACK_BANKS * id_macros + RECORD_ROWS * columns(RECORD_W) +
+        FRAME_ROWS * frame_macros + payload_macros;
+    per_cycle = (cycles == 0) ? 0.0 : real'(total) / real'(cycles);
+    $display("power %s: macro clock enables %0.2f per cycle of %0d macros over %0d cycles%s",
+             case_name, per_cycle, macros, cycles, groups);
+  end
+
+endmodule
+
+bind hrl_top hrl_power_macro_checker #(
+    .BUILD(BUILD)
+) u_power_macro_checker (
+    .clk                  (clk),
+    .rst_sync_n           (rst_sync_n),
+    .store_ctl_init_busy  (store_ctl_init_busy),
+    .ctl_pend_gate_en     (ctl_pend_gate_en),
+    .walk_ctl_frame_take  (walk_ctl_frame_take),
+    .ctl_walk_frame       (ctl_walk_frame),
+    .emit_ctl_cluster_sent(emit_ctl_cluster_sent),
+    .emit_ctl_frame_done  (emit_ctl_frame_done),
+    .emit_ctl_frame_hits  (emit_ctl_frame_hits)
+);

@@ -1,0 +1,114 @@
+module hrl_power_payload_checker
+  import hrl_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_sync_n,
+    input logic                                 ingest_hitbuf_word_en,
+    input payload_addr_t                        ingest_hitbuf_word_addr,
+    input logic                                 ctl_ingest_payload_free,
+    input logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments
+);
+
+  localparam int unsigned MACRO_WIDTH = 39;
+  localparam int unsigned SEGMENT_MACROS = (AXIS_IN_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned POINTER_MACROS = ($bits(payload_ptr_t) + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
+  // Segment ownership model: parse takes a segment with its write at offset 0, and frames give
+  // their segments back in ring order at the end of their emission.
+  logic [PAYLOAD_SEGMENTS-1:0] segment_owned;
+  logic [PAYLOAD_SEGMENTS-1:0] segment_take;
+  int unsigned free_tail;
+  longint unsigned segment_edges[PAYLOAD_SEGMENTS];
+
+  always_comb begin
+    for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
+      segment_take[segment] = ingest_hitbuf_word_en && (ingest_hitbuf_word_addr.offset == '0)
+          && (ingest_hitbuf_word_addr.segment == SEGMENT_W'(segment));
+    end
+  end
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      segment_owned <= '0;
+      free_tail <= 0;
+    end else begin
+      logic [PAYLOAD_SEGMENTS-1:0] owned;
+      owned = segment_owned | segment_take;
+      if (ctl_ingest_payload_free) begin
+        for (int unsigned step = 0; step < int'(ctl_ingest_payload_segments); step++) begin
+          owned[(free_tail+step)%PAYLOAD_SEGMENTS] = 1'b0;
+        end
+        free_tail <= (free_tail + int'(ctl_ingest_payload_segments)) % PAYLOAD_SEGMENTS;
+      end
+      segment_owned <= owned;
+    end
+  end
+
+  // payload segments
+  for (genvar segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin : g_segment
+    logic segment_gclk;
+
+    assign segment_gclk = g_hitbuf.u_hitbuf.g_segment[segment].u_segment.g_macro.g_row[0].row_gclk;
+
+    a_free_segment_unclocked :
+    assert property (@(posedge segment_gclk) disable iff (!rst_sync_n)
+        segment_owned[segment] || segment_take[segment]);
+
+    a_reset_segment_unclocked :
+    assert property (@(posedge segment_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
+
+    always @(posedge segment_gclk) begin
+      if (rst_sync_n) begin
+        segment_edges[segment]++;
+      end
+    end
+  end
+
+  // pointer tables
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    logic pointer_gclk;
+
+    assign pointer_gclk = g_hitbuf.u_hitbuf.g_ctx[ctx].u_ptr_table.g_macro.g_row[0].row_gclk;
+
+    a_idle_ctx_pointer_unclocked :
+    assert property (@(posedge pointer_gclk) disable iff (!rst_sync_n)
+        !u_power_macro_checker.ctx_idle[ctx]);
+
+    a_reset_pointer_unclocked :
+    assert property (@(posedge pointer_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
+
+    always @(posedge pointer_gclk) begin
+      if (rst_sync_n) begin
+        u_power_macro_checker.pointer_enables[ctx] += longint'(POINTER_MACROS);
+      end
+    end
+  end
+
+  initial begin
+    for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
+      segment_edges[segment] = 0;
+    end
+    u_power_macro_checker.payload_macros = PAYLOAD_SEGMENTS * SEGMENT_MACROS
+        + NUM_CTX * POINTER_MACROS;
+  end
+
+  // the summary line is printed by the macro checker
+  always @(negedge clk) begin
+    longint unsigned enables;
+    enables = 0;
+    for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
+      enables += segment_edges[segment] * longint'(SEGMENT_MACROS);
+    end
+    u_power_macro_checker.payload_enables = enables;
+  end
+
+endmodule
+
+bind hrl_top hrl_power_payload_checker u_power_payload_checker (
+    .clk                        (clk),
+    .rst_sync_n                 (rst_sync_n),
+    .ingest_hitbuf_word_en      (ingest_hitbuf_word_en),
+    .ingest_hitbuf_word_addr    (ingest_hitbuf_word_addr),
+    .ctl_ingest_payload_free    (ctl_ingest_payload_free),
+    .ctl_ingest_payload_segments(ctl_ingest_payload_segments)
+);
