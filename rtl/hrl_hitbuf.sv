@@ -1,31 +1,29 @@
 module hrl_hitbuf
   import hrl_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           ingest_hitbuf_word_en,
-    input  logic         [     SLOT_W-1:0] ingest_hitbuf_word_slot,
-    input  logic         [SLOT_ADDR_W-1:0] ingest_hitbuf_word_addr,
-    input  logic         [  AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
-    input  logic                           emit_hitbuf_word_en,
-    input  logic         [     SLOT_W-1:0] emit_hitbuf_word_slot,
-    input  logic         [SLOT_ADDR_W-1:0] emit_hitbuf_word_addr,
-    output logic         [  AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
-    input  logic                           ingest_hitbuf_ptr_en,
-    input  logic                           ingest_hitbuf_ptr_ctx,
-    input  logic         [      HIT_W-1:0] ingest_hitbuf_ptr_addr,
-    input  payload_ptr_t                   ingest_hitbuf_ptr_wdata,
-    input  logic                           walk_store_row_en,
-    input  logic                           walk_store_row_ctx,
-    input  logic         [      HIT_W-1:0] walk_store_row_addr,
-    output payload_ptr_t                   hitbuf_walk_ptr_rdata
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          ingest_hitbuf_word_en,
+    input  payload_addr_t                 ingest_hitbuf_word_addr,
+    input  logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+    input  logic                          emit_hitbuf_word_en,
+    input  payload_addr_t                 emit_hitbuf_word_addr,
+    output logic          [AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
+    input  logic                          ingest_hitbuf_ptr_en,
+    input  logic                          ingest_hitbuf_ptr_ctx,
+    input  logic          [    HIT_W-1:0] ingest_hitbuf_ptr_addr,
+    input  payload_ptr_t                  ingest_hitbuf_ptr_wdata,
+    input  logic                          walk_store_row_en,
+    input  logic                          walk_store_row_ctx,
+    input  logic          [    HIT_W-1:0] walk_store_row_addr,
+    output payload_ptr_t                  hitbuf_walk_ptr_rdata
 );
 
   typedef struct packed {
-    logic                   en;
-    logic                   we;
-    logic [SLOT_ADDR_W-1:0] addr;
-    logic [AXIS_IN_W-1:0]   wdata;
+    logic                      en;
+    logic                      we;
+    logic [SEGMENT_ADDR_W-1:0] addr;
+    logic [AXIS_IN_W-1:0]      wdata;
   } word_req_t;
 
   typedef struct packed {
@@ -35,43 +33,46 @@ module hrl_hitbuf
     payload_ptr_t     wdata;
   } ptr_req_t;
 
-  logic [NUM_SLOTS-1:0] fill_word_req;
-  logic [NUM_SLOTS-1:0] emit_word_req;
-  logic [NUM_CTX-1:0] fill_ptr_req;
-  logic [NUM_CTX-1:0] walk_ptr_req;
+  logic         [PAYLOAD_SEGMENTS-1:0] fill_word_req;
+  logic         [PAYLOAD_SEGMENTS-1:0] emit_word_req;
+  logic         [         NUM_CTX-1:0] fill_ptr_req;
+  logic         [         NUM_CTX-1:0] walk_ptr_req;
 
-  logic [AXIS_IN_W-1:0] slot_rdata[NUM_SLOTS];
-  payload_ptr_t ptr_rdata[NUM_CTX];
-  logic [SLOT_W-1:0] emit_slot_s1;
-  logic walk_ctx_s1;
+  logic         [       AXIS_IN_W-1:0] segment_rdata   [PAYLOAD_SEGMENTS];
+  payload_ptr_t                        ptr_rdata       [         NUM_CTX];
+  logic         [       SEGMENT_W-1:0] emit_segment_s1;
+  logic                                walk_ctx_s1;
 
-  // payload slots, ingest writes before emit reads
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+  // payload segments; a frame's words are read only after its parse has ended, so ingest and
+  // emit never meet in one segment
+  for (genvar segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin : g_segment
     word_req_t word_req;
     logic [AXIS_IN_W-1:0] word_rdata;
 
-    assign fill_word_req[slot] = ingest_hitbuf_word_en
-        && (ingest_hitbuf_word_slot == SLOT_W'(slot));
-    assign emit_word_req[slot] = emit_hitbuf_word_en && (emit_hitbuf_word_slot == SLOT_W'(slot));
+    assign fill_word_req[segment] = ingest_hitbuf_word_en
+        && (ingest_hitbuf_word_addr.segment == SEGMENT_W'(segment));
+    assign emit_word_req[segment] = emit_hitbuf_word_en
+        && (emit_hitbuf_word_addr.segment == SEGMENT_W'(segment));
 
     always_comb begin
       word_req = '0;
-      if (fill_word_req[slot]) begin
+      if (fill_word_req[segment]) begin
         word_req.en = 1'b1;
         word_req.we = 1'b1;
-        word_req.addr = ingest_hitbuf_word_addr;
+        word_req.addr = ingest_hitbuf_word_addr.offset;
         word_req.wdata = ingest_hitbuf_word_wdata;
-      end else if (emit_word_req[slot]) begin
+      end else if (emit_word_req[segment]) begin
         word_req.en   = 1'b1;
-        word_req.addr = emit_hitbuf_word_addr;
+        word_req.addr = emit_hitbuf_word_addr.offset;
       end
     end
 
     hrl_ram_sp #(
-        .DEPTH(SLOT_WORDS),
+        .DEPTH(SEGMENT_WORDS),
         .WIDTH(AXIS_IN_W)
-    ) u_slot (
+    ) u_segment (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (word_req.en),
         .we   (word_req.we),
         .addr (word_req.addr),
@@ -79,7 +80,7 @@ module hrl_hitbuf
         .rdata(word_rdata)
     );
 
-    assign slot_rdata[slot] = word_rdata;
+    assign segment_rdata[segment] = word_rdata;
   end
 
   // pointer tables, ingest writes before walk reads
@@ -108,6 +109,7 @@ module hrl_hitbuf
         .WIDTH($bits(payload_ptr_t))
     ) u_ptr_table (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (ptr_req.en),
         .we   (ptr_req.we),
         .addr (ptr_req.addr),
@@ -121,9 +123,9 @@ module hrl_hitbuf
   // read data follows the last read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      emit_slot_s1 <= '0;
+      emit_segment_s1 <= '0;
     end else if (emit_hitbuf_word_en) begin
-      emit_slot_s1 <= emit_hitbuf_word_slot;
+      emit_segment_s1 <= emit_hitbuf_word_addr.segment;
     end
   end
 
@@ -135,7 +137,7 @@ module hrl_hitbuf
     end
   end
 
-  assign hitbuf_emit_word_rdata = slot_rdata[emit_slot_s1];
+  assign hitbuf_emit_word_rdata = segment_rdata[emit_segment_s1];
   assign hitbuf_walk_ptr_rdata  = ptr_rdata[walk_ctx_s1];
 
 endmodule

@@ -11,15 +11,16 @@ module hrl_ingest
     output logic                 s_axis_tready,
     input  logic                 s_axis_tlast,
 
-    input  logic          ctl_ingest_enable,
-    input  ctrl_cfg_t     ctl_ingest_cfg,
-    input  logic          ctl_ingest_slot_free,
-    output logic          ingest_ctl_frame_start,
-    output logic          ingest_ctl_frame_in,
-    output logic          ingest_ctl_fill_req,
-    input  logic          ctl_ingest_fill_grant,
-    output logic          ingest_ctl_fill_done,
-    output fill_summary_t ingest_ctl_fill_summary,
+    input  logic                                 ctl_ingest_enable,
+    input  ctrl_cfg_t                            ctl_ingest_cfg,
+    input  logic                                 ctl_ingest_payload_free,
+    input  logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments,
+    output logic                                 ingest_ctl_payload_busy,
+    output logic                                 ingest_ctl_frame_in,
+    output logic                                 ingest_ctl_fill_req,
+    input  logic                                 ctl_ingest_fill_grant,
+    output logic                                 ingest_ctl_fill_done,
+    output fill_summary_t                        ingest_ctl_fill_summary,
 
     output logic                    ingest_store_cell_en,
     output logic                    ingest_store_cell_we,
@@ -38,10 +39,9 @@ module hrl_ingest
     output logic         [HIT_W-1:0] ingest_hitbuf_ptr_addr,
     output payload_ptr_t             ingest_hitbuf_ptr_wdata,
 
-    output logic                   ingest_hitbuf_word_en,
-    output logic [     SLOT_W-1:0] ingest_hitbuf_word_slot,
-    output logic [SLOT_ADDR_W-1:0] ingest_hitbuf_word_addr,
-    output logic [  AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+    output logic                          ingest_hitbuf_word_en,
+    output payload_addr_t                 ingest_hitbuf_word_addr,
+    output logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
 
     output logic [NUM_CTX-1:0] ingest_pend_set_en,
     output logic [  HIT_W-1:0] ingest_pend_set_hit,
@@ -49,18 +49,11 @@ module hrl_ingest
     input cell_t store_cell_rdata[NUM_CTX][NUM_BANKS]
 );
 
+  localparam bit HasPayload = (BUILD == BUILD_F);
   localparam int unsigned QueueCountW = $clog2(COMMIT_QUEUE_DEPTH + 1);
-
-  typedef struct packed {
-    logic             hit;
-    logic [HIT_W-1:0] number;
-    hit_row_t         row;
-    payload_ptr_t     ptr;
-    logic             frame_end;
-    fill_summary_t    summary;
-  } commit_entry_t;
-
-  localparam int unsigned QueueEntryW = $bits(commit_entry_t);
+  localparam int unsigned EntryW = $bits(commit_entry_t);
+  localparam int unsigned PtrW = $bits(payload_ptr_t);
+  localparam int unsigned QueueEntryW = HasPayload ? EntryW : EntryW - PtrW;
 
   commit_entry_t                   queue_push_entry;
   commit_entry_t                   queue_head_entry;
@@ -83,25 +76,31 @@ module hrl_ingest
       .s_axis_tlast(s_axis_tlast),
       .ctl_ingest_enable(ctl_ingest_enable),
       .ctl_ingest_cfg(ctl_ingest_cfg),
-      .ctl_ingest_slot_free(ctl_ingest_slot_free),
-      .ingest_ctl_frame_start(ingest_ctl_frame_start),
+      .ctl_ingest_payload_free(ctl_ingest_payload_free),
+      .ctl_ingest_payload_segments(ctl_ingest_payload_segments),
+      .ingest_ctl_payload_busy(ingest_ctl_payload_busy),
       .ingest_ctl_frame_in(ingest_ctl_frame_in),
       .ingest_hitbuf_word_en(ingest_hitbuf_word_en),
-      .ingest_hitbuf_word_slot(ingest_hitbuf_word_slot),
       .ingest_hitbuf_word_addr(ingest_hitbuf_word_addr),
       .ingest_hitbuf_word_wdata(ingest_hitbuf_word_wdata),
       .queue_parse_count(queue_count),
       .parse_queue_push(queue_push),
-      .parse_queue_hit(queue_push_entry.hit),
-      .parse_queue_number(queue_push_entry.number),
-      .parse_queue_row(queue_push_entry.row),
-      .parse_queue_ptr(queue_push_entry.ptr),
-      .parse_queue_frame_end(queue_push_entry.frame_end),
-      .parse_queue_summary(queue_push_entry.summary)
+      .parse_queue_entry(queue_push_entry)
   );
 
-  assign queue_push_data  = queue_push_entry;
-  assign queue_head_entry = commit_entry_t'(queue_head_data);
+  // the payload pointer is stored in build F only
+  if (HasPayload) begin : g_entry
+    assign queue_push_data  = queue_push_entry;
+    assign queue_head_entry = queue_head_data;
+  end else begin : g_entry_s
+    // verilator lint_off UNUSEDSIGNAL
+    // parse drives a zero pointer in this build
+    payload_ptr_t unused_ptr;
+    // verilator lint_on UNUSEDSIGNAL
+    assign unused_ptr = queue_push_entry.ptr;
+    assign queue_push_data = queue_push_entry[EntryW-1:PtrW];
+    assign queue_head_entry = {queue_head_data, PtrW'(0)};
+  end
 
   hrl_ingest_queue #(
       .WIDTH  (QueueEntryW),
@@ -124,12 +123,7 @@ module hrl_ingest
       .clk(clk),
       .rst_n(rst_n),
       .queue_commit_valid(queue_head_valid),
-      .queue_commit_hit(queue_head_entry.hit),
-      .queue_commit_number(queue_head_entry.number),
-      .queue_commit_row(queue_head_entry.row),
-      .queue_commit_ptr(queue_head_entry.ptr),
-      .queue_commit_frame_end(queue_head_entry.frame_end),
-      .queue_commit_summary(queue_head_entry.summary),
+      .queue_commit_entry(queue_head_entry),
       .commit_queue_pop(queue_pop),
       .ingest_ctl_fill_req(ingest_ctl_fill_req),
       .ctl_ingest_fill_grant(ctl_ingest_fill_grant),

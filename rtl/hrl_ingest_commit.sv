@@ -6,14 +6,9 @@ module hrl_ingest_commit
     input logic clk,
     input logic rst_n,
 
-    input  logic                      queue_commit_valid,
-    input  logic                      queue_commit_hit,
-    input  logic          [HIT_W-1:0] queue_commit_number,
-    input  hit_row_t                  queue_commit_row,
-    input  payload_ptr_t              queue_commit_ptr,
-    input  logic                      queue_commit_frame_end,
-    input  fill_summary_t             queue_commit_summary,
-    output logic                      commit_queue_pop,
+    input  logic          queue_commit_valid,
+    input  commit_entry_t queue_commit_entry,
+    output logic          commit_queue_pop,
 
     output logic          ingest_ctl_fill_req,
     input  logic          ctl_ingest_fill_grant,
@@ -44,40 +39,48 @@ module hrl_ingest_commit
 );
 
   localparam bit HasPayload = (BUILD == BUILD_F);
+  localparam int unsigned SummaryW = $bits(fill_summary_t);
 
-  // head frame
+  // head entry
   logic                            commit_ctx_c0;
   logic                            ctx_granted_c0;
+  logic                            ctx_owned_c0;
   logic          [HIT_COUNT_W-1:0] committed_c0;
-  logic          [HIT_COUNT_W-1:0] committed_next_c0;
+  commit_hit_t                     head_hit_c0;
+  fill_summary_t                   head_summary_c0;
   fill_summary_t                   summary_next_c0;
   logic                            read_c0;
+  logic                            end_c0;
   logic          [     BANK_W-1:0] read_bank_c0;
   logic          [CELL_ADDR_W-1:0] read_addr_c0;
 
   // write stage
   logic                            valid_c1;
-  logic                            hit_c1;
-  logic                            frame_end_c1;
   logic                            ctx_c1;
   logic          [      HIT_W-1:0] number_c1;
-  hit_row_t                        row_c1;
-  fill_summary_t                   summary_c1;
+  commit_hit_t                     hit_c1;
   logic          [     BANK_W-1:0] bank_c1;
   logic          [CELL_ADDR_W-1:0] addr_c1;
-  logic                            write_c1;
   logic                            collision_c1;
   logic                            cell_write_c1;
 
-  assign commit_queue_pop = queue_commit_valid && ctx_granted_c0 && !valid_c1;
-  assign read_c0 = commit_queue_pop && queue_commit_hit;
-  assign read_bank_c0 = cell_bank(queue_commit_row.channel, queue_commit_row.bin);
-  assign read_addr_c0 = cell_addr(queue_commit_row.channel, queue_commit_row.bin);
-  assign committed_next_c0 = committed_c0 + HIT_COUNT_W'(queue_commit_hit);
+  assign head_hit_c0 = queue_commit_entry.hit;
+  assign head_summary_c0 = fill_summary_t'(head_hit_c0[SummaryW-1:0]);
+
+  // Commits start in the grant cycle, the cycle after the context is released. A frame end
+  // needs no cell access, so it leaves in the write cycle of the last hit. A hit waits for the
+  // previous hit's write, so that its read sees that write.
+  assign ctx_owned_c0 = ctx_granted_c0 || ctl_ingest_fill_grant;
+  assign commit_queue_pop = queue_commit_valid && ctx_owned_c0 &&
+                            (queue_commit_entry.frame_end || !valid_c1);
+  assign read_c0 = commit_queue_pop && !queue_commit_entry.frame_end;
+  assign end_c0 = commit_queue_pop && queue_commit_entry.frame_end;
+  assign read_bank_c0 = cell_bank(head_hit_c0.channel, head_hit_c0.bin);
+  assign read_addr_c0 = cell_addr(head_hit_c0.channel, head_hit_c0.bin);
 
   always_comb begin
-    summary_next_c0 = queue_commit_summary;
-    summary_next_c0.committed = committed_next_c0;
+    summary_next_c0 = head_summary_c0;
+    summary_next_c0.committed = committed_c0;
   end
 
   // context request and grant
@@ -89,59 +92,49 @@ module hrl_ingest_commit
       committed_c0 <= '0;
     end else begin
       ingest_ctl_fill_req <= queue_commit_valid && !ctx_granted_c0 && !ctl_ingest_fill_grant;
-      if (ctl_ingest_fill_grant) begin
-        ctx_granted_c0 <= 1'b1;
-      end else if (commit_queue_pop && queue_commit_frame_end) begin
-        ctx_granted_c0 <= 1'b0;
+      if (ctl_ingest_fill_grant || end_c0) begin
+        ctx_granted_c0 <= !end_c0;
       end
-      if (commit_queue_pop && queue_commit_frame_end) begin
+      if (end_c0) begin
         commit_ctx_c0 <= !commit_ctx_c0;
         committed_c0  <= '0;
-      end else if (commit_queue_pop) begin
-        committed_c0 <= committed_next_c0;
+      end else if (read_c0) begin
+        committed_c0 <= committed_c0 + 1'b1;
       end
     end
   end
 
-  // write stage
+  // frame end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_c1 <= 1'b0;
-      hit_c1 <= 1'b0;
-      frame_end_c1 <= 1'b0;
       ingest_ctl_fill_done <= 1'b0;
     end else begin
-      valid_c1 <= commit_queue_pop;
-      if (commit_queue_pop) begin
-        hit_c1 <= queue_commit_hit;
-        frame_end_c1 <= queue_commit_frame_end;
-      end
-      ingest_ctl_fill_done <= valid_c1 && frame_end_c1;
+      valid_c1 <= read_c0;
+      ingest_ctl_fill_done <= end_c0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_queue_pop) begin
-      ctx_c1 <= commit_ctx_c0;
+    if (end_c0) begin
+      ingest_ctl_fill_summary <= summary_next_c0;
     end
+  end
+
+  // write stage
+  always_ff @(posedge clk) begin
     if (read_c0) begin
-      number_c1 <= queue_commit_number;
-      row_c1 <= queue_commit_row;
-      bank_c1 <= read_bank_c0;
-      addr_c1 <= read_addr_c0;
-    end
-    if (commit_queue_pop && queue_commit_frame_end) begin
-      summary_c1 <= summary_next_c0;
-    end
-    if (valid_c1 && frame_end_c1) begin
-      ingest_ctl_fill_summary <= summary_c1;
+      ctx_c1 <= commit_ctx_c0;
+      number_c1 <= committed_c0[HIT_W-1:0];
+      hit_c1 <= head_hit_c0;
     end
   end
 
   // collision check
-  assign write_c1 = valid_c1 && hit_c1;
+  assign bank_c1 = cell_bank(hit_c1.channel, hit_c1.bin);
+  assign addr_c1 = cell_addr(hit_c1.channel, hit_c1.bin);
   assign collision_c1 = store_cell_rdata[ctx_c1][bank_c1].valid;
-  assign cell_write_c1 = write_c1 && !collision_c1;
+  assign cell_write_c1 = valid_c1 && !collision_c1;
 
   // cell bank access
   assign ingest_store_cell_en = read_c0 || cell_write_c1;
@@ -153,15 +146,16 @@ module hrl_ingest_commit
   assign ingest_store_cell_wdata.hit = number_c1;
 
   // hit table row and pend bit
-  assign ingest_store_row_en = write_c1;
+  assign ingest_store_row_en = valid_c1;
   assign ingest_store_row_ctx = ctx_c1;
   assign ingest_store_row_addr = number_c1;
-  always_comb begin
-    ingest_store_row_wdata = row_c1;
-    ingest_store_row_wdata.collision = collision_c1;
-  end
+  assign ingest_store_row_wdata.channel = hit_c1.channel;
+  assign ingest_store_row_wdata.bin = hit_c1.bin;
+  assign ingest_store_row_wdata.collision = collision_c1;
+  assign ingest_store_row_wdata.charge = hit_c1.charge;
+  assign ingest_store_row_wdata.peak = hit_c1.peak;
 
-  assign ingest_pend_set_en  = write_c1 ? (NUM_CTX'(1) << ctx_c1) : '0;
+  assign ingest_pend_set_en = valid_c1 ? (NUM_CTX'(1) << ctx_c1) : '0;
   assign ingest_pend_set_hit = number_c1;
 
   // pointer table row
@@ -170,11 +164,11 @@ module hrl_ingest_commit
 
     always_ff @(posedge clk) begin
       if (read_c0) begin
-        ptr_c1 <= queue_commit_ptr;
+        ptr_c1 <= queue_commit_entry.ptr;
       end
     end
 
-    assign ingest_hitbuf_ptr_en = write_c1;
+    assign ingest_hitbuf_ptr_en = valid_c1;
     assign ingest_hitbuf_ptr_ctx = ctx_c1;
     assign ingest_hitbuf_ptr_addr = number_c1;
     assign ingest_hitbuf_ptr_wdata = ptr_c1;
@@ -183,7 +177,7 @@ module hrl_ingest_commit
     // no pointer table in this build
     payload_ptr_t unused_ptr;
     // verilator lint_on UNUSEDSIGNAL
-    assign unused_ptr = queue_commit_ptr;
+    assign unused_ptr = queue_commit_entry.ptr;
     assign ingest_hitbuf_ptr_en = 1'b0;
     assign ingest_hitbuf_ptr_ctx = 1'b0;
     assign ingest_hitbuf_ptr_addr = '0;

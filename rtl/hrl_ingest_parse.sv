@@ -12,33 +12,31 @@ module hrl_ingest_parse
     output logic                 s_axis_tready,
     input  logic                 s_axis_tlast,
 
-    input  logic      ctl_ingest_enable,
-    input  ctrl_cfg_t ctl_ingest_cfg,
-    input  logic      ctl_ingest_slot_free,
-    output logic      ingest_ctl_frame_start,
-    output logic      ingest_ctl_frame_in,
+    input  logic                             ctl_ingest_enable,
+    input  ctrl_cfg_t                        ctl_ingest_cfg,
+    input  logic                             ctl_ingest_payload_free,
+    input  logic      [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments,
+    output logic                             ingest_ctl_payload_busy,
+    output logic                             ingest_ctl_frame_in,
 
-    output logic                   ingest_hitbuf_word_en,
-    output logic [     SLOT_W-1:0] ingest_hitbuf_word_slot,
-    output logic [SLOT_ADDR_W-1:0] ingest_hitbuf_word_addr,
-    output logic [  AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+    output logic                          ingest_hitbuf_word_en,
+    output payload_addr_t                 ingest_hitbuf_word_addr,
+    output logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
 
     input  logic          [QUEUE_COUNT_W-1:0] queue_parse_count,
     output logic                              parse_queue_push,
-    output logic                              parse_queue_hit,
-    output logic          [        HIT_W-1:0] parse_queue_number,
-    output hit_row_t                          parse_queue_row,
-    output payload_ptr_t                      parse_queue_ptr,
-    output logic                              parse_queue_frame_end,
-    output fill_summary_t                     parse_queue_summary
+    output commit_entry_t                     parse_queue_entry
 );
 
   localparam bit HasPayload = (BUILD == BUILD_F);
   localparam int unsigned PairSumW = SAMPLE_W + 1;
   localparam int unsigned WordSumW = SAMPLE_W + 2;
   localparam int unsigned ReservedW = QUEUE_COUNT_W + 2;
+  localparam int unsigned WordEntriesMax = 2;
+  localparam int unsigned CommitHitW = $bits(commit_hit_t);
   localparam logic [HIT_COUNT_W-1:0] HitLimit = HIT_COUNT_W'(MAX_HITS);
   localparam logic [COUNT_W-1:0] SamplesPerWord = COUNT_W'(SAMPLES_PER_WORD);
+  localparam int unsigned FreeW = $clog2(PAYLOAD_SEGMENTS + 1);
 
   typedef enum logic [1:0] {
     PARSE_HEADER,
@@ -71,7 +69,7 @@ module hrl_ingest_parse
   // current hit
   logic          [            CH_W-1:0] hit_channel_s1;
   logic          [           BIN_W-1:0] hit_bin_s1;
-  logic          [     SLOT_ADDR_W-1:0] hit_start_s1;
+  payload_addr_t                        hit_start_s1;
   logic          [     HIT_WORDS_W-1:0] hit_words_s1;
 
   // frame state
@@ -87,9 +85,10 @@ module hrl_ingest_parse
   logic                                 frame_abort_next;
   logic                                 frame_format_s1;
   logic                                 frame_format_next;
-  logic          [     SLOT_ADDR_W-1:0] write_ptr_s1;
-  logic          [     SLOT_ADDR_W-1:0] write_ptr_next;
-  logic          [          SLOT_W-1:0] frame_slot_s1;
+
+  // payload segments (F)
+  payload_addr_t                        write_addr_s1;
+  logic          [FRAME_SEGMENTS_W-1:0] frame_segments_next;
 
   // header decode
   // verilator lint_off UNUSEDSIGNAL
@@ -131,7 +130,6 @@ module hrl_ingest_parse
   logic                                 push_s2;
   logic                                 hit_s2;
   logic                                 frame_end_s2;
-  logic          [           HIT_W-1:0] number_s2;
   logic          [            CH_W-1:0] channel_s2;
   logic          [           BIN_W-1:0] bin_s2;
   payload_ptr_t                         ptr_s2;
@@ -139,48 +137,60 @@ module hrl_ingest_parse
   logic                                 push_s3;
   logic                                 hit_s3;
   logic                                 frame_end_s3;
-  logic          [           HIT_W-1:0] number_s3;
   logic          [            CH_W-1:0] channel_s3;
   logic          [           BIN_W-1:0] bin_s3;
   payload_ptr_t                         ptr_s3;
   fill_summary_t                        summary_s3;
 
+  // queue entry output and held frame end
+  logic                                 entry_load_s3;
+  logic                                 end_hold_s3;
+  commit_entry_t                        entry_next_s3;
+  logic                                 push_s4;
+  commit_entry_t                        entry_s4;
+  logic                                 end_held_s4;
+  fill_summary_t                        end_summary_s4;
+
   // input acceptance
+  logic          [                 1:0] entries_s1;
+  logic          [                 1:0] entries_s2;
+  logic          [                 1:0] entries_s3;
   logic          [       ReservedW-1:0] queue_reserved;
-  logic                                 queue_room;
-  logic                                 slot_ready;
+  logic                                 queue_room_next;
+  logic                                 payload_room_next;
+  logic                                 ready_s1;
 
   // Entries still in the parse pipeline are counted as taken, because the pipeline never stalls.
-  assign queue_reserved = ReservedW'(queue_parse_count) + ReservedW'(push_s1) +
-                          ReservedW'(push_s2) + ReservedW'(push_s3);
-  assign queue_room = queue_reserved < ReservedW'(COMMIT_QUEUE_DEPTH);
+  // Ready is a flop, so the word accepted in this cycle and the next word are both counted at two
+  // entries each, a hit and the frame end of a tlast.
+  assign entries_s1 = 2'(hit_done_s1) + 2'(frame_end_s1);
+  assign entries_s2 = push_s2 ? 2'(hit_s2) + 2'(frame_end_s2) : '0;
+  assign entries_s3 = push_s3 ? 2'(hit_s3) + 2'(frame_end_s3) : '0;
+  assign queue_reserved = ReservedW'(queue_parse_count) + ReservedW'(entries_s1) +
+                          ReservedW'(entries_s2) + ReservedW'(entries_s3) +
+                          ReservedW'(push_s4) + ReservedW'(end_held_s4);
+  assign queue_room_next = queue_reserved + ReservedW'(WordEntriesMax) * ReservedW'(input_fire) +
+                           ReservedW'(WordEntriesMax) <= ReservedW'(COMMIT_QUEUE_DEPTH);
 
-  // The slot_free flop of ctl follows frame_start one cycle late. The first word of the next
-  // frame is held off while that pulse is still out, so a one-word frame costs one cycle.
-  if (HasPayload) begin : g_slot_ready
-    assign slot_ready = !input_first || (ctl_ingest_slot_free && !ingest_ctl_frame_start);
-  end else begin : g_slot_ready_s
-    // verilator lint_off UNUSEDSIGNAL
-    // tied high by ctl in this build
-    logic unused_slot_free;
-    // verilator lint_on UNUSEDSIGNAL
-    assign unused_slot_free = ctl_ingest_slot_free;
-    assign slot_ready = 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_s1 <= 1'b0;
+    end else begin
+      ready_s1 <= queue_room_next && payload_room_next;
+    end
   end
 
-  assign s_axis_tready = ctl_ingest_enable && queue_room && slot_ready;
+  assign s_axis_tready = ctl_ingest_enable && ready_s1;
   assign input_fire = s_axis_tvalid && s_axis_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       input_first <= 1'b1;
       word_valid_s1 <= 1'b0;
-      ingest_ctl_frame_start <= 1'b0;
       ingest_ctl_frame_in <= 1'b0;
       frame_cfg_s1 <= '0;
     end else begin
       word_valid_s1 <= input_fire;
-      ingest_ctl_frame_start <= input_fire && input_first;
       ingest_ctl_frame_in <= input_fire && s_axis_tlast;
       if (input_fire) begin
         input_first <= s_axis_tlast;
@@ -226,7 +236,6 @@ module hrl_ingest_parse
     frame_overflow_next = frame_overflow_s1;
     frame_abort_next = frame_abort_s1;
     frame_format_next = frame_format_s1;
-    write_ptr_next = write_ptr_s1;
     header_load_s1 = 1'b0;
     payload_write_s1 = 1'b0;
     sample_word_s1 = 1'b0;
@@ -299,10 +308,6 @@ module hrl_ingest_parse
         end
       endcase
 
-      if (HasPayload && payload_write_s1) begin
-        write_ptr_next = write_ptr_s1 + 1'b1;
-      end
-
       if (word_last_s1) begin
         frame_end_s1 = 1'b1;
         parse_state_next = PARSE_HEADER;
@@ -325,8 +330,6 @@ module hrl_ingest_parse
       frame_overflow_s1 <= 1'b0;
       frame_abort_s1 <= 1'b0;
       frame_format_s1 <= 1'b0;
-      write_ptr_s1 <= '0;
-      frame_slot_s1 <= '0;
     end else if (word_valid_s1) begin
       parse_state_s1 <= parse_state_next;
       samples_left_s1 <= samples_left_next;
@@ -340,10 +343,6 @@ module hrl_ingest_parse
         frame_overflow_s1 <= 1'b0;
         frame_abort_s1 <= 1'b0;
         frame_format_s1 <= 1'b0;
-        write_ptr_s1 <= '0;
-        if (HasPayload) begin
-          frame_slot_s1 <= (frame_slot_s1 == SLOT_W'(NUM_SLOTS - 1)) ? '0 : frame_slot_s1 + 1'b1;
-        end
       end else begin
         frame_complete_s1 <= frame_complete_next;
         frame_parsed_s1 <= frame_parsed_next;
@@ -351,9 +350,99 @@ module hrl_ingest_parse
         frame_overflow_s1 <= frame_overflow_next;
         frame_abort_s1 <= frame_abort_next;
         frame_format_s1 <= frame_format_next;
-        write_ptr_s1 <= write_ptr_next;
       end
     end
+  end
+
+  // payload segments
+  if (HasPayload) begin : g_segments
+    localparam logic [SEGMENT_W-1:0] SegmentLast = SEGMENT_W'(PAYLOAD_SEGMENTS - 1);
+    localparam logic [SEGMENT_ADDR_W-1:0] OffsetLast = '1;
+
+    payload_addr_t                        write_addr_next;
+    logic                                 segment_open_s1;
+    logic                                 segment_open_next;
+    logic                                 segment_take_s1;
+    logic          [FRAME_SEGMENTS_W-1:0] frame_segments_s1;
+    logic          [           FreeW-1:0] free_segments_s1;
+    logic          [           FreeW-1:0] free_segments_next;
+    logic          [                 1:0] segments_wanted;
+    logic          [       SEGMENT_W-1:0] segment_after;
+    logic          [           FreeW-1:0] segments_freed;
+
+    assign segment_after = (write_addr_s1.segment == SegmentLast) ? '0 :
+        write_addr_s1.segment + 1'b1;
+    assign segment_take_s1 = payload_write_s1 && !segment_open_s1;
+    assign segments_freed = ctl_ingest_payload_free ? FreeW'(ctl_ingest_payload_segments) : '0;
+    assign free_segments_next = free_segments_s1 - FreeW'(segment_take_s1) + segments_freed;
+    assign frame_segments_next = frame_segments_s1 + FRAME_SEGMENTS_W'(segment_take_s1);
+
+    // A full segment is left at once. A frame leaves its last segment at its end, so that the
+    // next frame starts at offset 0 of the next segment in ring order.
+    always_comb begin
+      write_addr_next   = write_addr_s1;
+      segment_open_next = segment_open_s1;
+      if (payload_write_s1) begin
+        write_addr_next.offset = write_addr_s1.offset + 1'b1;
+        segment_open_next = write_addr_s1.offset != OffsetLast;
+        if (!segment_open_next) begin
+          write_addr_next.segment = segment_after;
+        end
+      end
+      if (frame_end_s1 && segment_open_next) begin
+        write_addr_next.segment = segment_after;
+        write_addr_next.offset = '0;
+        segment_open_next = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_addr_s1 <= '0;
+        segment_open_s1 <= 1'b0;
+        frame_segments_s1 <= '0;
+      end else if (word_valid_s1) begin
+        write_addr_s1 <= write_addr_next;
+        segment_open_s1 <= segment_open_next;
+        frame_segments_s1 <= frame_end_s1 ? '0 : frame_segments_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_segments_s1 <= FreeW'(PAYLOAD_SEGMENTS);
+        ingest_ctl_payload_busy <= 1'b0;
+      end else if (segment_take_s1 || ctl_ingest_payload_free) begin
+        free_segments_s1 <= free_segments_next;
+        ingest_ctl_payload_busy <= free_segments_next != FreeW'(PAYLOAD_SEGMENTS);
+      end
+    end
+
+    // Segments that the word accepted in this cycle and the next word may take. A word with
+    // tlast closes its frame, so the next word can need a segment of its own.
+    always_comb begin
+      if (!input_fire) begin
+        segments_wanted = 2'(!segment_open_next);
+      end else if (!s_axis_tlast) begin
+        segments_wanted = 2'(!segment_open_next || write_addr_next.offset == OffsetLast);
+      end else begin
+        segments_wanted = 2'(!segment_open_next) + 2'd1;
+      end
+    end
+
+    assign payload_room_next = free_segments_next >= FreeW'(segments_wanted);
+  end else begin : g_segments_s
+    // verilator lint_off UNUSEDSIGNAL
+    // no payload in this build
+    logic unused_free;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_free = ctl_ingest_payload_free ^ (^ctl_ingest_payload_segments) ^
+        payload_write_s1;
+    assign ingest_ctl_payload_busy = 1'b0;
+    assign write_addr_s1 = '0;
+    assign frame_segments_next = '0;
+    assign payload_room_next = 1'b1;
   end
 
   // current hit fields
@@ -361,7 +450,7 @@ module hrl_ingest_parse
     if (header_load_s1) begin
       hit_channel_s1 <= header_s1.channel[CH_W-1:0];
       hit_bin_s1 <= time_shifted_s1[BIN_W-1:0];
-      hit_start_s1 <= write_ptr_s1;
+      hit_start_s1 <= write_addr_s1;
       hit_words_s1 <= header_words_s1;
     end
   end
@@ -445,7 +534,6 @@ module hrl_ingest_parse
 
   always_ff @(posedge clk) begin
     if (hit_done_s1) begin
-      number_s2 <= frame_complete_s1[HIT_W-1:0];
       channel_s2 <= hit_channel_s1;
       bin_s2 <= hit_bin_s1;
       ptr_s2.start <= HasPayload ? hit_start_s1 : '0;
@@ -458,9 +546,9 @@ module hrl_ingest_parse
       summary_s2.abort <= frame_abort_next;
       summary_s2.format_error <= frame_format_next;
       summary_s2.tbin_shift <= frame_cfg_s1.tbin_shift;
+      summary_s2.payload_segments <= frame_segments_next;
     end
     if (push_s2 && hit_s2) begin
-      number_s3 <= number_s2;
       channel_s3 <= channel_s2;
       bin_s3 <= bin_s2;
       ptr_s3 <= ptr_s2;
@@ -470,17 +558,54 @@ module hrl_ingest_parse
     end
   end
 
-  assign parse_queue_push = push_s3;
-  assign parse_queue_hit = hit_s3;
-  assign parse_queue_number = number_s3;
-  assign parse_queue_row.channel = channel_s3;
-  assign parse_queue_row.bin = bin_s3;
-  assign parse_queue_row.collision = 1'b0;
-  assign parse_queue_row.charge = charge_next_s3;
-  assign parse_queue_row.peak = peak_next_s3;
-  assign parse_queue_ptr = ptr_s3;
-  assign parse_queue_frame_end = frame_end_s3;
-  assign parse_queue_summary = summary_s3;
+  // A word that ends both a hit and its frame gives two entries. The hit goes first and the frame
+  // end waits one cycle in end_summary_s4. The next word starts a frame and gives at most a frame
+  // end, so at most one entry waits.
+  assign entry_load_s3 = push_s3 || end_held_s4;
+  assign end_hold_s3   = push_s3 && frame_end_s3 && (hit_s3 || end_held_s4);
+
+  always_comb begin
+    entry_next_s3 = '0;
+    if (end_held_s4) begin
+      entry_next_s3.frame_end = 1'b1;
+      entry_next_s3.hit = commit_hit_t'(CommitHitW'(end_summary_s4));
+    end else if (hit_s3) begin
+      entry_next_s3.hit.channel = channel_s3;
+      entry_next_s3.hit.bin = bin_s3;
+      entry_next_s3.hit.charge = charge_next_s3;
+      entry_next_s3.hit.peak = peak_next_s3;
+      entry_next_s3.ptr = ptr_s3;
+    end else begin
+      entry_next_s3.frame_end = 1'b1;
+      entry_next_s3.hit = commit_hit_t'(CommitHitW'(summary_s3));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_s4 <= 1'b0;
+      end_held_s4 <= 1'b0;
+    end else begin
+      if (entry_load_s3 || push_s4) begin
+        push_s4 <= entry_load_s3;
+      end
+      if (end_hold_s3 || end_held_s4) begin
+        end_held_s4 <= end_hold_s3;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_load_s3) begin
+      entry_s4 <= entry_next_s3;
+    end
+    if (end_hold_s3) begin
+      end_summary_s4 <= summary_s3;
+    end
+  end
+
+  assign parse_queue_push  = push_s4;
+  assign parse_queue_entry = entry_s4;
 
   // payload writes
   if (HasPayload) begin : g_payload
@@ -494,14 +619,12 @@ module hrl_ingest_parse
 
     always_ff @(posedge clk) begin
       if (payload_write_s1) begin
-        ingest_hitbuf_word_slot  <= frame_slot_s1;
-        ingest_hitbuf_word_addr  <= write_ptr_s1;
+        ingest_hitbuf_word_addr  <= write_addr_s1;
         ingest_hitbuf_word_wdata <= word_data_s1;
       end
     end
   end else begin : g_payload_s
     assign ingest_hitbuf_word_en = 1'b0;
-    assign ingest_hitbuf_word_slot = '0;
     assign ingest_hitbuf_word_addr = '0;
     assign ingest_hitbuf_word_wdata = '0;
   end

@@ -15,14 +15,14 @@ module hrl_ingest_checker
     input logic                 s_axis_tready,
     input logic                 s_axis_tlast,
 
-    input logic          ctl_ingest_enable,
-    input logic          ctl_ingest_slot_free,
-    input logic          ingest_ctl_frame_start,
-    input logic          ingest_ctl_frame_in,
-    input logic          ingest_ctl_fill_req,
-    input logic          ctl_ingest_fill_grant,
-    input logic          ingest_ctl_fill_done,
-    input fill_summary_t ingest_ctl_fill_summary,
+    input logic                                 ctl_ingest_enable,
+    input logic                                 ctl_ingest_payload_free,
+    input logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments,
+    input logic                                 ingest_ctl_frame_in,
+    input logic                                 ingest_ctl_fill_req,
+    input logic                                 ctl_ingest_fill_grant,
+    input logic                                 ingest_ctl_fill_done,
+    input fill_summary_t                        ingest_ctl_fill_summary,
 
     input logic                    ingest_store_cell_en,
     input logic                    ingest_store_cell_we,
@@ -41,9 +41,8 @@ module hrl_ingest_checker
     input logic         [HIT_W-1:0] ingest_hitbuf_ptr_addr,
     input payload_ptr_t             ingest_hitbuf_ptr_wdata,
 
-    input logic                   ingest_hitbuf_word_en,
-    input logic [     SLOT_W-1:0] ingest_hitbuf_word_slot,
-    input logic [SLOT_ADDR_W-1:0] ingest_hitbuf_word_addr,
+    input logic          ingest_hitbuf_word_en,
+    input payload_addr_t ingest_hitbuf_word_addr,
 
     input logic [NUM_CTX-1:0] ingest_pend_set_en,
     input logic [  HIT_W-1:0] ingest_pend_set_hit,
@@ -72,6 +71,7 @@ module hrl_ingest_checker
 
   logic input_fire;
   logic first_word;
+  logic payload_room;
   logic cell_read;
   logic cell_write;
 
@@ -98,28 +98,19 @@ module hrl_ingest_checker
       s_axis_tlast
   ));
 
-  a_frame_start_pulse :
-  assert property (input_fire && first_word |=> ingest_ctl_frame_start);
-
-  a_frame_start_only :
-  assert property (!(input_fire && first_word) |=> !ingest_ctl_frame_start);
-
   a_frame_in_pulse :
   assert property (input_fire && s_axis_tlast |=> ingest_ctl_frame_in);
 
   a_frame_in_only :
   assert property (!(input_fire && s_axis_tlast) |=> !ingest_ctl_frame_in);
 
-  if (HasPayload) begin : g_slot
-    a_first_word_waits_for_slot :
-    assert property (first_word && !ctl_ingest_slot_free |-> !s_axis_tready);
-  end
-
   // commit queue
   logic [QUEUE_ENTRY_W-1:0] queue_model[COMMIT_QUEUE_DEPTH];
   logic [QueueIndexW-1:0] model_write_index;
   logic [QueueIndexW-1:0] model_read_index;
   logic [QUEUE_COUNT_W-1:0] model_count;
+  logic [QUEUE_COUNT_W-1:0] queue_parts;
+  logic queue_head_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,6 +131,11 @@ module hrl_ingest_checker
     end
   end
 
+  // entries in the RAM banks, in flight from a bank and in the head buffer
+  assign queue_parts = QUEUE_COUNT_W'(u_queue.write_index - u_queue.read_index) +
+                       QUEUE_COUNT_W'(u_queue.read_s1) + QUEUE_COUNT_W'(u_queue.head_count);
+  assign queue_head_end = queue_head_data[QUEUE_ENTRY_W-1];
+
   a_queue_no_push_when_full :
   assert property (queue_push |-> queue_count < QUEUE_COUNT_W'(COMMIT_QUEUE_DEPTH));
 
@@ -149,8 +145,66 @@ module hrl_ingest_checker
   a_queue_count :
   assert property (queue_count == model_count);
 
+  a_queue_push_and_pop :
+  assert property (queue_push && queue_pop |=> queue_count == $past(queue_count));
+
   a_queue_order :
   assert property (queue_pop |-> queue_head_data == queue_model[model_read_index]);
+
+  a_queue_parts :
+  assert property (queue_count == queue_parts);
+
+  a_queue_head_room :
+  assert property (u_queue.head_count <= 2'd2 && (!u_queue.fill_valid || u_queue.head_kept < 2'd2));
+
+  a_queue_bypass_when_empty :
+  assert property (u_queue.bypass |-> u_queue.stored_empty && !u_queue.read_s1);
+
+  a_queue_bank_single_access :
+  assert property (!(u_queue.ram_read && u_queue.ram_write &&
+                     u_queue.read_bank == u_queue.write_bank));
+
+  a_queue_head_fills :
+  assert property (queue_count != '0 && !queue_head_valid |-> ##[1:3] queue_head_valid);
+
+  // Parse pushes every entry of a word within five cycles of its acceptance. Ready is a flop
+  // decided a cycle ahead, so the room check spans six cycles of words and one pop.
+  localparam int unsigned ParseCycles = 5;
+  localparam int unsigned ReadyCycles = ParseCycles + 1;
+  localparam int unsigned WordEntriesMax = 2;
+
+  logic [ReadyCycles-1:0] recent_fire;
+  logic [3:0] recent_words;
+  logic [QUEUE_COUNT_W+2:0] parse_entries_max;
+  logic [3:0] frames_parsing;
+  logic push_frame_end;
+
+  assign push_frame_end = queue_push && queue_push_data[QUEUE_ENTRY_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_fire <= '0;
+      frames_parsing <= '0;
+    end else begin
+      recent_fire <= {recent_fire[ReadyCycles-2:0], input_fire};
+      frames_parsing <= frames_parsing + 4'(input_fire && s_axis_tlast) - 4'(push_frame_end);
+    end
+  end
+
+  assign recent_words = 4'($countones(recent_fire)) + 1'b1;
+  assign parse_entries_max = (QUEUE_COUNT_W + 3)'(queue_count) + 1'b1 +
+      (QUEUE_COUNT_W + 3)'(WordEntriesMax) * (QUEUE_COUNT_W + 3)'(recent_words);
+
+  a_parse_one_frame_end_waits :
+  assert property (!(u_parse.push_s3 && u_parse.hit_s3 && u_parse.end_held_s4));
+
+  a_parse_frame_end_pushed :
+  assert property (frames_parsing <= 4'(ParseCycles) && (!push_frame_end || frames_parsing != '0));
+
+  a_ready_with_room :
+  assert property (ctl_ingest_enable && payload_room &&
+                   parse_entries_max <= (QUEUE_COUNT_W + 3)'(COMMIT_QUEUE_DEPTH) |->
+                   s_axis_tready);
 
   // context ownership
   logic owned;
@@ -185,8 +239,16 @@ module hrl_ingest_checker
   a_done_while_owned :
   assert property (ingest_ctl_fill_done |-> owned);
 
+  // commits start in the grant cycle
+  a_commit_in_grant_cycle :
+  assert property (ctl_ingest_fill_grant && queue_head_valid |-> queue_pop);
+
+  a_pop_while_owned :
+  assert property (queue_pop |-> owned || ctl_ingest_fill_grant);
+
   a_cell_while_owned :
-  assert property (ingest_store_cell_en |-> owned && ingest_store_cell_ctx == owned_ctx);
+  assert property (ingest_store_cell_en |->
+                   (owned || ctl_ingest_fill_grant) && ingest_store_cell_ctx == owned_ctx);
 
   a_row_while_owned :
   assert property (ingest_store_row_en |-> owned && ingest_store_row_ctx == owned_ctx);
@@ -265,6 +327,11 @@ module hrl_ingest_checker
                    frame_rows < HIT_COUNT_W'(MAX_HITS) &&
                    ingest_store_row_addr == frame_rows[HIT_W-1:0]);
 
+  // the frame end leaves in the write cycle of the last hit when it waits at the head
+  a_done_after_last_write :
+  assert property (ingest_store_row_en && queue_head_valid && queue_head_end |=>
+                   ingest_ctl_fill_done);
+
   a_done_quiet :
   assert property (ingest_ctl_fill_done |-> !ingest_store_row_en && !ingest_store_cell_en);
 
@@ -282,39 +349,126 @@ module hrl_ingest_checker
 
   // payload and pointer writes
   if (HasPayload) begin : g_payload
-    logic                   frame_in_delayed;
-    logic                   write_boundary;
-    logic [     SLOT_W-1:0] expected_slot;
-    logic [SLOT_ADDR_W-1:0] last_addr;
+    localparam int unsigned FreeW = $clog2(PAYLOAD_SEGMENTS + 1);
+    localparam int unsigned FrameIndexW = 13;
+    localparam logic [SEGMENT_W-1:0] SegmentLast = SEGMENT_W'(PAYLOAD_SEGMENTS - 1);
+
+    logic                                 frame_in_delayed;
+    logic                                 write_boundary;
+    logic                                 segment_take;
+    payload_addr_t                        last_addr;
+    payload_addr_t                        addr_after;
+    logic          [       SEGMENT_W-1:0] next_take;
+    logic          [       SEGMENT_W-1:0] next_free;
+    logic          [PAYLOAD_SEGMENTS-1:0] held;
+    logic          [PAYLOAD_SEGMENTS-1:0] freeing;
+    logic          [           FreeW-1:0] free_count;
+    logic          [FRAME_SEGMENTS_W-1:0] frame_takes;
+    logic          [FRAME_SEGMENTS_W-1:0] frame_segments   [1 << FrameIndexW];
+    logic          [     FrameIndexW-1:0] frame_parsed;
+    logic          [     FrameIndexW-1:0] frame_filled;
+    logic          [     FrameIndexW-1:0] frame_freed;
+
+    // every segment is entered at offset 0 and no other write is at offset 0
+    assign segment_take = ingest_hitbuf_word_en && ingest_hitbuf_word_addr.offset == '0;
+
+    always_comb begin
+      addr_after = last_addr;
+      addr_after.offset = last_addr.offset + 1'b1;
+      if (addr_after.offset == '0) begin
+        addr_after.segment = (last_addr.segment == SegmentLast) ? '0 : last_addr.segment + 1'b1;
+      end
+    end
+
+    // segments returned at the end of an emission, oldest first
+    always_comb begin
+      freeing = '0;
+      for (int unsigned step = 0; step < FRAME_SEGMENTS_MAX; step++) begin
+        if (ctl_ingest_payload_free && step < int'(ctl_ingest_payload_segments)) begin
+          freeing[(int'(next_free)+step)%PAYLOAD_SEGMENTS] = 1'b1;
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         frame_in_delayed <= 1'b0;
         write_boundary <= 1'b1;
-        expected_slot <= '0;
         last_addr <= '0;
+        next_take <= '0;
+        next_free <= '0;
+        held <= '0;
+        free_count <= FreeW'(PAYLOAD_SEGMENTS);
+        frame_takes <= '0;
+        frame_parsed <= '0;
+        frame_filled <= '0;
+        frame_freed <= '0;
       end else begin
         frame_in_delayed <= ingest_ctl_frame_in;
         if (frame_in_delayed) begin
           write_boundary <= 1'b1;
-          expected_slot  <= (expected_slot == SLOT_W'(NUM_SLOTS - 1)) ? '0 : expected_slot + 1'b1;
-        end else if (ingest_hitbuf_word_en) begin
-          write_boundary <= 1'b0;
+          frame_segments[frame_parsed] <= frame_takes + FRAME_SEGMENTS_W'(segment_take);
+          frame_parsed <= frame_parsed + 1'b1;
+          frame_takes <= '0;
+        end else begin
+          if (ingest_hitbuf_word_en) begin
+            write_boundary <= 1'b0;
+          end
+          frame_takes <= frame_takes + FRAME_SEGMENTS_W'(segment_take);
         end
         if (ingest_hitbuf_word_en) begin
           last_addr <= ingest_hitbuf_word_addr;
         end
+        if (segment_take) begin
+          next_take <= (ingest_hitbuf_word_addr.segment == SegmentLast) ? '0 :
+              ingest_hitbuf_word_addr.segment + 1'b1;
+        end
+        if (ctl_ingest_payload_free) begin
+          next_free <= SEGMENT_W'((int'(next_free) + int'(ctl_ingest_payload_segments))
+                                  % PAYLOAD_SEGMENTS);
+          frame_freed <= frame_freed + 1'b1;
+        end
+        held <= (held & ~freeing) |
+            (segment_take ? PAYLOAD_SEGMENTS'(1) << ingest_hitbuf_word_addr.segment : '0);
+        free_count <= free_count - FreeW'(segment_take) +
+            (ctl_ingest_payload_free ? FreeW'(ctl_ingest_payload_segments) : '0);
+        if (ingest_ctl_fill_done) begin
+          frame_filled <= frame_filled + 1'b1;
+        end
       end
     end
 
-    // a frame writes its slot from word 0 upward and never wraps
+    // the room check of the input covers the next two words with a segment to spare
+    assign payload_room = free_count > FreeW'(2);
+
+    // A frame starts on the segment after the last one taken, and its words follow one another
+    // in ring order.
     a_payload_contiguous :
     assert property (ingest_hitbuf_word_en |->
-                     (write_boundary ? ingest_hitbuf_word_addr == '0 :
-                      (ingest_hitbuf_word_addr == last_addr + 1'b1 && last_addr != '1)));
+                     (write_boundary ?
+                      ingest_hitbuf_word_addr.offset == '0 &&
+                      ingest_hitbuf_word_addr.segment == next_take :
+                      ingest_hitbuf_word_addr == addr_after));
 
-    a_payload_slot :
-    assert property (ingest_hitbuf_word_en |-> ingest_hitbuf_word_slot == expected_slot);
+    a_payload_segment_free :
+    assert property (segment_take |-> !held[ingest_hitbuf_word_addr.segment] && free_count != '0);
+
+    a_payload_frees_held :
+    assert property ((freeing & ~held) == '0);
+
+    a_payload_free_count :
+    assert property (free_count == FreeW'(PAYLOAD_SEGMENTS - $countones(held)));
+
+    a_payload_frame_segments :
+    assert property (frame_takes <= FRAME_SEGMENTS_W'(FRAME_SEGMENTS_MAX));
+
+    a_summary_segments :
+    assert property (ingest_ctl_fill_done |-> frame_filled != frame_parsed &&
+                     ingest_ctl_fill_summary.payload_segments == frame_segments[frame_filled]);
+
+    a_freed_segments :
+    assert property (ctl_ingest_payload_free |-> frame_freed != frame_filled &&
+                     ctl_ingest_payload_segments == frame_segments[frame_freed]);
 
     a_pointer_with_row :
     assert property (ingest_hitbuf_ptr_en == ingest_store_row_en &&
@@ -325,10 +479,22 @@ module hrl_ingest_checker
     a_pointer_length :
     assert property (ingest_hitbuf_ptr_en |->
                      ingest_hitbuf_ptr_wdata.words >= HIT_WORDS_W'(2) &&
-                     ingest_hitbuf_ptr_wdata.words <= HIT_WORDS_W'(HIT_WORDS_MAX));
+                     ingest_hitbuf_ptr_wdata.words <= HIT_WORDS_W'(HIT_WORDS_MAX) &&
+                     ingest_hitbuf_ptr_wdata.start.segment < SEGMENT_W'(PAYLOAD_SEGMENTS));
+
+    c_payload_wraps :
+    cover property (segment_take && ingest_hitbuf_word_addr.segment == '0 && held != '0);
+
+    c_payload_held_by_segments :
+    cover property (ctl_ingest_enable && s_axis_tvalid && !s_axis_tready && free_count < 2);
   end else begin : g_no_payload
+    assign payload_room = 1'b1;
+
     a_no_payload_writes :
     assert property (!ingest_hitbuf_word_en && !ingest_hitbuf_ptr_en);
+
+    a_no_payload_segments :
+    assert property (ingest_ctl_fill_done |-> ingest_ctl_fill_summary.payload_segments == '0);
   end
 
   // coverage
@@ -336,7 +502,26 @@ module hrl_ingest_checker
   cover property (ingest_store_row_en && ingest_store_row_wdata.collision);
 
   c_queue_full :
-  cover property (queue_count == QUEUE_COUNT_W'(COMMIT_QUEUE_DEPTH));
+  cover property (queue_count + QUEUE_COUNT_W'(WordEntriesMax) > QUEUE_COUNT_W'(COMMIT_QUEUE_DEPTH));
+
+  c_queue_more_than_a_frame :
+  cover property (queue_count > QUEUE_COUNT_W'(MAX_HITS + 1));
+
+  c_queue_push_and_pop :
+  cover property (queue_push && queue_pop);
+
+  c_queue_bypass :
+  cover property (u_queue.bypass && queue_pop);
+
+  c_queue_read_refused :
+  cover property (!u_queue.stored_empty && u_queue.ram_write &&
+                  u_queue.read_bank == u_queue.write_bank && !u_queue.ram_read);
+
+  c_parse_frame_end_waits :
+  cover property (u_parse.end_hold_s3 && u_parse.end_held_s4);
+
+  c_done_after_last_write :
+  cover property (ingest_store_row_en ##1 ingest_ctl_fill_done);
 
   c_request_waits :
   cover property (ingest_ctl_fill_req && !ctl_ingest_fill_grant ##1 ingest_ctl_fill_req);
