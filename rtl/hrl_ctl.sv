@@ -8,15 +8,16 @@ module hrl_ctl
     input logic rst_sync_ready,
 
     // ingest
-    output logic          ctl_ingest_enable,
-    output ctrl_cfg_t     ctl_ingest_cfg,
-    output logic          ctl_ingest_slot_free,
-    input  logic          ingest_ctl_frame_start,
-    input  logic          ingest_ctl_frame_in,
-    input  logic          ingest_ctl_fill_req,
-    output logic          ctl_ingest_fill_grant,
-    input  logic          ingest_ctl_fill_done,
-    input  fill_summary_t ingest_ctl_fill_summary,
+    output logic                                 ctl_ingest_enable,
+    output ctrl_cfg_t                            ctl_ingest_cfg,
+    output logic                                 ctl_ingest_payload_free,
+    output logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments,
+    input  logic                                 ingest_ctl_payload_busy,
+    input  logic                                 ingest_ctl_frame_in,
+    input  logic                                 ingest_ctl_fill_req,
+    output logic                                 ctl_ingest_fill_grant,
+    input  logic                                 ingest_ctl_fill_done,
+    input  fill_summary_t                        ingest_ctl_fill_summary,
 
     // store and pend
     input  logic                   store_ctl_init_busy,
@@ -28,17 +29,17 @@ module hrl_ctl
     output logic [    NUM_CTX-1:0] ctl_pend_gate_en,
 
     // walk and emit
-    output logic                     ctl_walk_frame_valid,
-    output frame_desc_t              ctl_walk_frame,
-    input  logic                     walk_ctl_frame_take,
-    input  logic                     walk_ctl_release,
-    input  logic                     walk_ctl_release_ctx,
-    input  logic                     walk_ctl_active,
-    input  logic                     emit_ctl_frame_done,
-    input  logic                     emit_ctl_frame_ebuf,
-    input  logic        [SLOT_W-1:0] emit_ctl_frame_slot,
-    input  logic                     emit_ctl_cluster_sent,
-    input  logic                     emit_ctl_cluster_collision,
+    output logic                               ctl_walk_frame_valid,
+    output frame_desc_t                        ctl_walk_frame,
+    input  logic                               walk_ctl_frame_take,
+    input  logic                               walk_ctl_release,
+    input  logic                               walk_ctl_release_ctx,
+    input  logic                               walk_ctl_active,
+    input  logic                               emit_ctl_frame_done,
+    input  logic        [     HIT_COUNT_W-1:0] emit_ctl_frame_hits,
+    input  logic        [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments,
+    input  logic                               emit_ctl_cluster_sent,
+    input  logic                               emit_ctl_cluster_collision,
 
     // apb
     input  logic                  psel,
@@ -53,13 +54,27 @@ module hrl_ctl
     output logic                  pslverr
 );
 
-  localparam int unsigned SETTLE_CYCLES = ENCODER_LATENCY + 1;
-  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
+  // Ingest reports fill_done one cycle after the last commit write. The offer follows the last
+  // settle cycle and the first walk slot follows the offer by two cycles, so the settle length
+  // puts that slot COMMIT_WALK_CYCLES after the write.
+  localparam int unsigned FILL_DONE_CYCLES = 1;
+  localparam int unsigned SETTLE_CYCLES = COMMIT_WALK_CYCLES - FILL_DONE_CYCLES - 3;
+  localparam int unsigned SETTLE_W = (SETTLE_CYCLES > 1) ? $clog2(SETTLE_CYCLES) : 1;
   localparam logic [SETTLE_W-1:0] SETTLE_LAST = SETTLE_W'(SETTLE_CYCLES - 1);
   localparam int unsigned DRAIN_W = 16;
   localparam logic [DRAIN_W-1:0] DRAIN_SAT = '1;
-  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(NUM_SLOTS - 1);
-  localparam bit HAS_SLOTS = (BUILD == BUILD_F);
+  localparam bit HAS_PAYLOAD = (BUILD == BUILD_F);
+  localparam bit HAS_STACK = (BUILD == BUILD_F);
+
+  // A frame of n hits reserves 2n id stack entries (F) and n records. Both rings have room
+  // exactly when the reserved hits fit the smaller ring in hits.
+  localparam int unsigned STACK_RING_HITS = STACK_RING_DEPTH / 2;
+  localparam int unsigned RING_HITS = (HAS_STACK && (STACK_RING_HITS < RECORD_RING_DEPTH))
+      ? STACK_RING_HITS : RECORD_RING_DEPTH;
+  localparam int unsigned RESERVE_W = $clog2(RING_HITS + 1);
+  localparam logic [RESERVE_W-1:0] RESERVE_LIMIT = RESERVE_W'(RING_HITS);
+  localparam int unsigned EMIT_COUNT_W = EMIT_FRAMES_W + 1;
+  localparam logic [EMIT_COUNT_W-1:0] EMIT_LIMIT = EMIT_COUNT_W'(EMIT_FRAMES);
 
   typedef enum logic [2:0] {
     CTX_FREE,
@@ -80,11 +95,10 @@ module hrl_ctl
   logic [DRAIN_W-1:0] drain_count_s1[NUM_CTX];
 
   logic [SEQ_W-1:0] fill_seq_s1;
-  logic [SLOT_W-1:0] fill_slot_s1;
   logic first_frame_s1;
   logic walk_ctx_s1;
-  logic [NUM_EBUF-1:0] ebuf_busy_s1;
-  logic [NUM_SLOTS-1:0] slot_busy_s1;
+  logic [RESERVE_W-1:0] reserved_hits_s1;
+  logic [EMIT_COUNT_W-1:0] emit_frames_s1;
 
   logic fill_ctx_s0;
   logic [NUM_CTX-1:0] ctx_free_s0;
@@ -94,7 +108,13 @@ module hrl_ctl
   logic scrub_start_s0;
   logic scrub_pick_s0;
   logic walk_ctx_s0;
-  logic [NUM_EBUF-1:0] ebuf_busy_s0;
+  logic [RESERVE_W-1:0] take_hits_s0;
+  logic [RESERVE_W-1:0] done_hits_s0;
+  logic [RESERVE_W-1:0] offer_hits_s0;
+  logic [RESERVE_W:0] reserve_need_s0;
+  logic [RESERVE_W:0] reserve_room_s0;
+  logic ring_room_s0;
+  logic emit_room_s0;
   logic walk_valid_s0;
   logic walk_load_s0;
   logic [NUM_CTX-1:0] ctx_busy_s0;
@@ -110,7 +130,6 @@ module hrl_ctl
   logic [NUM_CTX-1:0] ctl_pend_clear_all_s1;
   logic ctl_walk_frame_valid_s1;
   frame_desc_t ctl_walk_frame_s1;
-  logic ctl_ingest_slot_free_s1;
 
   // parsing is held and the pend clock gates are open until the first edge after reset, so that
   // the gated flops are cleared by a clock edge even when the reset net never had a falling edge
@@ -141,8 +160,7 @@ module hrl_ctl
   always_comb begin
     fill_desc_s0 = '0;
     fill_desc_s0.ctx = fill_ctx_s0;
-    fill_desc_s0.ebuf = fill_ctx_s0;
-    fill_desc_s0.slot = HAS_SLOTS ? fill_slot_s1 : '0;
+    fill_desc_s0.payload_segments = HAS_PAYLOAD ? ingest_ctl_fill_summary.payload_segments : '0;
     fill_desc_s0.hits = ingest_ctl_fill_summary.abort ? '0 : ingest_ctl_fill_summary.committed;
     fill_desc_s0.frame_seq = fill_seq_s1;
     fill_desc_s0.first_after_reset = first_frame_s1;
@@ -322,30 +340,15 @@ module hrl_ctl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_seq_s1 <= '0;
-      fill_slot_s1 <= '0;
       first_frame_s1 <= 1'b1;
     end else if (ingest_ctl_fill_done) begin
       fill_seq_s1 <= fill_seq_s1 + 1'b1;
-      fill_slot_s1 <= (fill_slot_s1 == SLOT_LAST) ? '0 : fill_slot_s1 + 1'b1;
       first_frame_s1 <= 1'b0;
     end
   end
 
-  // walk order and emission buffers
+  // walk order
   assign walk_ctx_s0 = walk_ctl_frame_take ? !walk_ctx_s1 : walk_ctx_s1;
-
-  always_comb begin
-    ebuf_busy_s0 = ebuf_busy_s1;
-    if (emit_ctl_frame_done) begin
-      ebuf_busy_s0[emit_ctl_frame_ebuf] = 1'b0;
-    end
-    if (walk_ctl_frame_take) begin
-      ebuf_busy_s0[walk_ctx_s1] = 1'b1;
-    end
-  end
-
-  assign walk_valid_s0 = (ctx_state_s0[walk_ctx_s0] == CTX_READY) && !ebuf_busy_s0[walk_ctx_s0];
-  assign walk_load_s0  = walk_valid_s0 && (walk_ctl_frame_take || !ctl_walk_frame_valid_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,13 +358,32 @@ module hrl_ctl
     end
   end
 
+  // ring reservations, taken with the walk and returned when the frame record has left
+  assign take_hits_s0 = walk_ctl_frame_take ? RESERVE_W'(ctl_walk_frame_s1.hits) : '0;
+  assign done_hits_s0 = emit_ctl_frame_done ? RESERVE_W'(emit_ctl_frame_hits) : '0;
+  assign offer_hits_s0 = RESERVE_W'(frame_desc_s1[walk_ctx_s0].hits);
+
+  // the sums are compared without subtracting, so that each side takes one adder
+  assign reserve_need_s0 = {1'b0, reserved_hits_s1} + {1'b0, take_hits_s0} + {1'b0, offer_hits_s0};
+  assign reserve_room_s0 = {1'b0, RESERVE_LIMIT} + {1'b0, done_hits_s0};
+  assign ring_room_s0 = (reserve_need_s0 <= reserve_room_s0);
+  assign emit_room_s0 = (emit_frames_s1 + EMIT_COUNT_W'(walk_ctl_frame_take))
+      < (EMIT_LIMIT + EMIT_COUNT_W'(emit_ctl_frame_done));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ebuf_busy_s1 <= '0;
+      reserved_hits_s1 <= '0;
+      emit_frames_s1   <= '0;
     end else if (walk_ctl_frame_take || emit_ctl_frame_done) begin
-      ebuf_busy_s1 <= ebuf_busy_s0;
+      reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 - done_hits_s0;
+      emit_frames_s1   <= emit_frames_s1 + EMIT_COUNT_W'(walk_ctl_frame_take)
+          - EMIT_COUNT_W'(emit_ctl_frame_done);
     end
   end
+
+  // the offer stays up until taken, because the reservations only shrink meanwhile
+  assign walk_valid_s0 = (ctx_state_s0[walk_ctx_s0] == CTX_READY) && ring_room_s0 && emit_room_s0;
+  assign walk_load_s0  = walk_valid_s0 && (walk_ctl_frame_take || !ctl_walk_frame_valid_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,54 +401,19 @@ module hrl_ctl
     end
   end
 
-  // payload slots, taken at the first word and freed at the end of emission
-  if (HAS_SLOTS) begin : g_slots
-    logic [NUM_SLOTS-1:0] slot_busy_s0;
-    logic [SLOT_W-1:0] parse_slot_s1;
-    logic [SLOT_W-1:0] parse_slot_s0;
-    logic slot_free_s0;
-
-    assign parse_slot_s0 = !ingest_ctl_frame_start ? parse_slot_s1
-        : (parse_slot_s1 == SLOT_LAST) ? '0 : parse_slot_s1 + 1'b1;
-
-    always_comb begin
-      slot_busy_s0 = slot_busy_s1;
-      if (emit_ctl_frame_done) begin
-        slot_busy_s0[emit_ctl_frame_slot] = 1'b0;
-      end
-      if (ingest_ctl_frame_start) begin
-        slot_busy_s0[parse_slot_s1] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_busy_s1  <= '0;
-        parse_slot_s1 <= '0;
-      end else if (ingest_ctl_frame_start || emit_ctl_frame_done) begin
-        slot_busy_s1  <= slot_busy_s0;
-        parse_slot_s1 <= parse_slot_s0;
-      end
-    end
-
-    assign slot_free_s0 = !slot_busy_s0[parse_slot_s0];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ctl_ingest_slot_free_s1 <= 1'b0;
-      end else if (slot_free_s0 != ctl_ingest_slot_free_s1) begin
-        ctl_ingest_slot_free_s1 <= slot_free_s0;
-      end
-    end
-  end else begin : g_no_slots
+  // payload segments are returned to ingest at the end of emission
+  if (HAS_PAYLOAD) begin : g_payload
+    assign ctl_ingest_payload_free = emit_ctl_frame_done;
+    assign ctl_ingest_payload_segments = emit_ctl_frame_segments;
+  end else begin : g_no_payload
     // verilator lint_off UNUSEDSIGNAL
-    // the S build has no payload slots, so the slot events are not used
-    logic slot_events_unused;
+    // the S build has no payload, so the segment count goes nowhere
+    logic payload_unused;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign slot_events_unused = ingest_ctl_frame_start ^ (^emit_ctl_frame_slot);
-    assign slot_busy_s1 = '0;
-    assign ctl_ingest_slot_free_s1 = 1'b1;
+    assign payload_unused = ^emit_ctl_frame_segments;
+    assign ctl_ingest_payload_free = 1'b0;
+    assign ctl_ingest_payload_segments = '0;
   end
 
   // drain from take to release, both cycles counted
@@ -478,8 +465,8 @@ module hrl_ctl
       .regs_ingest_cfg            (ctl_ingest_cfg),
       .status_init_busy           (store_ctl_init_busy),
       .status_ctx_busy            (ctx_busy_s0),
-      .status_ebuf_busy           (ebuf_busy_s1),
-      .status_slot_busy           (slot_busy_s1),
+      .status_emit_busy           (emit_frames_s1 != '0),
+      .status_payload_busy        (ingest_ctl_payload_busy),
       .status_walk_active         (walk_ctl_active),
       .status_scrub_active        (scrub_busy_s1),
       .ingest_regs_frame_in       (ingest_ctl_frame_in),
@@ -497,7 +484,6 @@ module hrl_ctl
 
   // outputs
   assign ctl_ingest_enable = out_of_reset_s1 && !store_ctl_init_busy;
-  assign ctl_ingest_slot_free = ctl_ingest_slot_free_s1;
   assign ctl_ingest_fill_grant = ctl_ingest_fill_grant_s1;
   assign ctl_store_scrub_start = ctl_store_scrub_start_s1;
   assign ctl_store_scrub_ctx = ctl_store_scrub_ctx_s1;

@@ -27,12 +27,12 @@ module hrl_ctl_regs
     output ctrl_cfg_t regs_ingest_cfg,
 
     // status
-    input logic                 status_init_busy,
-    input logic [  NUM_CTX-1:0] status_ctx_busy,
-    input logic [ NUM_EBUF-1:0] status_ebuf_busy,
-    input logic [NUM_SLOTS-1:0] status_slot_busy,
-    input logic                 status_walk_active,
-    input logic                 status_scrub_active,
+    input logic               status_init_busy,
+    input logic [NUM_CTX-1:0] status_ctx_busy,
+    input logic               status_emit_busy,
+    input logic               status_payload_busy,
+    input logic               status_walk_active,
+    input logic               status_scrub_active,
 
     // counter events
     input logic                     ingest_regs_frame_in,
@@ -70,16 +70,15 @@ module hrl_ctl_regs
     logic [DATA_W-11:0] reserved;
     logic               scrub_active;
     logic               walk_active;
-    logic [2:0]         slot_busy;
-    logic [1:0]         ebuf_busy;
+    logic [1:0]         reserved_b;
+    logic               payload_busy;
+    logic               reserved_a;
+    logic               emit_busy;
     logic [1:0]         ctx_busy;
     logic               init_busy;
   } status_word_t;
 
   logic access_s0;
-  logic capture_s0;
-  logic [DATA_W-1:0] read_data_s1;
-  logic unmapped_s1;
   logic write_s0;
   logic mapped_s0;
   logic [APB_ADDR_W-1:0] word_addr_s0;
@@ -107,8 +106,8 @@ module hrl_ctl_regs
     status_s0 = '0;
     status_s0.init_busy = status_init_busy;
     status_s0.ctx_busy = status_ctx_busy;
-    status_s0.ebuf_busy = status_ebuf_busy;
-    status_s0.slot_busy = (BUILD == BUILD_F) ? status_slot_busy : '0;
+    status_s0.emit_busy = status_emit_busy;
+    status_s0.payload_busy = (BUILD == BUILD_F) && status_payload_busy;
     status_s0.walk_active = status_walk_active;
     status_s0.scrub_active = status_scrub_active;
   end
@@ -138,21 +137,10 @@ module hrl_ctl_regs
     endcase
   end
 
-  // read data and the error are captured in every cycle of a transfer before the completing one,
-  // so that the outputs come from flops and paddr has no path to prdata. The capture flops have no
-  // reset, because a transfer started in reset must still return the right data in the first cycle
-  // out of reset.
-  assign capture_s0 = psel && !(penable && pready);
-
-  always_ff @(posedge clk) begin
-    if (capture_s0) begin
-      read_data_s1 <= (mapped_s0 && !pwrite) ? read_data_s0 : '0;
-      unmapped_s1  <= !mapped_s0;
-    end
-  end
-
-  assign prdata  = read_data_s1;
-  assign pslverr = access_s0 && unmapped_s1;
+  // read data and the error are decoded in the access phase, so a read returns the register as it
+  // is in the cycle that completes the transfer
+  assign prdata  = (access_s0 && mapped_s0 && !pwrite) ? read_data_s0 : '0;
+  assign pslverr = access_s0 && !mapped_s0;
 
   // control register
   always_ff @(posedge clk or negedge rst_n) begin

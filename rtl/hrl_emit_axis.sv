@@ -4,21 +4,21 @@ module hrl_emit_axis
 #(
     parameter int unsigned OUT_W = AXIS_OUT_F_W
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    read_axis_valid,
-    input  logic       [ OUT_W-1:0] read_axis_data,
-    input  beat_side_t              read_axis_side,
-    output logic                    axis_read_taken,
-    output logic       [ OUT_W-1:0] m_axis_tdata,
-    output logic                    m_axis_tvalid,
-    input  logic                    m_axis_tready,
-    output logic                    m_axis_tlast,
-    output logic                    emit_ctl_frame_done,
-    output logic                    emit_ctl_frame_ebuf,
-    output logic       [SLOT_W-1:0] emit_ctl_frame_slot,
-    output logic                    emit_ctl_cluster_sent,
-    output logic                    emit_ctl_cluster_collision
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              read_axis_valid,
+    input  logic       [           OUT_W-1:0] read_axis_data,
+    input  beat_side_t                        read_axis_side,
+    output logic                              axis_read_taken,
+    output logic       [           OUT_W-1:0] m_axis_tdata,
+    output logic                              m_axis_tvalid,
+    input  logic                              m_axis_tready,
+    output logic                              m_axis_tlast,
+    output logic                              emit_ctl_frame_done,
+    output logic       [     HIT_COUNT_W-1:0] emit_ctl_frame_hits,
+    output logic       [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments,
+    output logic                              emit_ctl_cluster_sent,
+    output logic                              emit_ctl_cluster_collision
 );
 
   localparam int unsigned SKID_DEPTH = AXIS_DEPTH - 1;
@@ -110,8 +110,8 @@ module hrl_emit_axis
 
   always_ff @(posedge clk) begin
     if (taken && out_beat.side.frame_last) begin
-      emit_ctl_frame_ebuf <= out_beat.side.ebuf;
-      emit_ctl_frame_slot <= out_beat.side.slot;
+      emit_ctl_frame_hits     <= out_beat.side.hits;
+      emit_ctl_frame_segments <= out_beat.side.payload_segments;
     end
     if (taken && out_beat.side.cluster_last) begin
       emit_ctl_cluster_collision <= out_beat.side.collision;

@@ -1,7 +1,17 @@
 package hrl_emit_pkg;
 
-  // frames started and finished are counted modulo four, which covers the two buffers in flight
-  localparam int unsigned FRAME_TAG_W = 2;
+  // frame counts are one bit wider than the frame queue index, so a full queue differs from an
+  // empty one
+  localparam int unsigned FRAME_TAG_W = hrl_pkg::EMIT_FRAMES_W + 1;
+
+  // id stack ring in four RAMs selected by the top address bits (F)
+  localparam int unsigned STACK_BANKS = 4;
+  localparam int unsigned STACK_BANK_W = 2;
+  localparam int unsigned STACK_BANK_ADDR_W = hrl_pkg::STACK_RING_ADDR_W - STACK_BANK_W;
+  localparam int unsigned STACK_BANK_DEPTH = 1 << STACK_BANK_ADDR_W;
+
+  // records written and read are counted with one bit more than the ring address
+  localparam int unsigned RECORD_COUNT_W = hrl_pkg::RECORD_RING_ADDR_W + 1;
 
   // emitter read-ahead and output buffering
   localparam int unsigned ITEM_FIFO_DEPTH = 4;
@@ -36,23 +46,39 @@ package hrl_emit_pkg;
     stack_header_t header;
   } stack_entry_t;
 
-  // walk-side progress of one emission buffer
+  // a frame whose walk has ended, as the emitter needs it
+  // the field name abort is kept from the frame record definition
+  /* verilator lint_off SYMRSVDWORD */
   typedef struct packed {
-    hrl_pkg::frame_desc_t            desc;
-    logic                            walk_done;
-    logic [hrl_pkg::HIT_COUNT_W-1:0] clusters;
-    logic [hrl_pkg::HIT_COUNT_W-1:0] headers_done;
-    logic [hrl_pkg::HIT_COUNT_W-1:0] records_done;
-    logic [hrl_pkg::STACK_ADDR_W:0]  entries_written;
-  } ebuf_status_t;
+    logic [hrl_pkg::FRAME_SEGMENTS_W-1:0] payload_segments;
+    logic [hrl_pkg::HIT_COUNT_W-1:0]      hits;
+    logic [hrl_pkg::HIT_COUNT_W-1:0]      clusters;
+    logic [hrl_pkg::SEQ_W-1:0]            frame_seq;
+    logic                                 first_after_reset;
+    logic [hrl_pkg::FRAME_COUNT_W-1:0]    dropped;
+    logic                                 overflow;
+    logic                                 abort;
+    logic                                 format_error;
+    logic [hrl_pkg::SHIFT_W-1:0]          tbin_shift;
+  } frame_summary_t;
+  /* verilator lint_on SYMRSVDWORD */
+
+  // walk-side progress, counted over all frames
+  typedef struct packed {
+    logic [FRAME_TAG_W-1:0]                frames_started;
+    logic [FRAME_TAG_W-1:0]                frames_ended;
+    logic [hrl_pkg::STACK_RING_ADDR_W-1:0] stack_end;
+    logic [hrl_pkg::STACK_RING_ADDR_W-1:0] headers_written;
+    logic [RECORD_COUNT_W-1:0]             records_written;
+  } walk_progress_t;
 
   // sideband of an output beat
   typedef struct packed {
-    logic                       frame_last;
-    logic                       cluster_last;
-    logic                       collision;
-    logic                       ebuf;
-    logic [hrl_pkg::SLOT_W-1:0] slot;
+    logic                                 frame_last;
+    logic                                 cluster_last;
+    logic                                 collision;
+    logic [hrl_pkg::HIT_COUNT_W-1:0]      hits;
+    logic [hrl_pkg::FRAME_SEGMENTS_W-1:0] payload_segments;
   } beat_side_t;
 
 endpackage

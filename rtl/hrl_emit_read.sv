@@ -5,107 +5,103 @@ module hrl_emit_read
     parameter build_e BUILD = BUILD_F,
     parameter int unsigned OUT_W = (BUILD == BUILD_F) ? AXIS_OUT_F_W : AXIS_OUT_S_W
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic            [ FRAME_TAG_W-1:0] stack_read_frames,
-    input  ebuf_status_t    [    NUM_EBUF-1:0] stack_read_status,
-    output logic                               read_idstack_req,
-    output logic                               read_idstack_ebuf,
-    output logic            [STACK_ADDR_W-1:0] read_idstack_addr,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    // the id stack progress is unused in S
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  walk_progress_t                           stack_read_progress,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     frames_read_valid,
+    input  frame_summary_t                           frames_read_head,
+    output logic                                     read_frames_pop,
+    output logic                                     read_idstack_req,
+    output logic            [ STACK_RING_ADDR_W-1:0] read_idstack_addr,
     // id stack and the upper payload half are unused in S
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                               idstack_read_grant,
-    input  stack_entry_t    [    NUM_EBUF-1:0] idstack_read_rdata,
+    input  logic                                     idstack_read_grant,
+    input  stack_entry_t                             idstack_read_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               read_record_req,
-    output logic                               read_record_ebuf,
-    output logic            [       HIT_W-1:0] read_record_addr,
-    input  logic                               record_read_grant,
-    input  cluster_record_t [    NUM_EBUF-1:0] record_read_rdata,
-    output logic                               emit_hitbuf_word_en,
-    output logic            [      SLOT_W-1:0] emit_hitbuf_word_slot,
-    output logic            [ SLOT_ADDR_W-1:0] emit_hitbuf_word_addr,
+    output logic                                     read_record_req,
+    output logic            [RECORD_RING_ADDR_W-1:0] read_record_addr,
+    input  logic                                     record_read_grant,
+    input  cluster_record_t                          record_read_rdata,
+    output logic                                     emit_hitbuf_word_en,
+    output payload_addr_t                            emit_hitbuf_word_addr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic            [   AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
+    input  logic            [         AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               read_axis_valid,
-    output logic            [       OUT_W-1:0] read_axis_data,
-    output beat_side_t                         read_axis_side,
-    input  logic                               axis_read_taken
+    output logic                                     read_axis_valid,
+    output logic            [             OUT_W-1:0] read_axis_data,
+    output beat_side_t                               read_axis_side,
+    input  logic                                     axis_read_taken
 );
 
   localparam int unsigned RECORD_BEATS = RECORD_W / OUT_W;
   localparam int unsigned ITEM_COUNT_W = $clog2(ITEM_FIFO_DEPTH + 1);
-  localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_FIFO_DEPTH + 1);
+  localparam int unsigned RECORD_FIFO_COUNT_W = $clog2(RECORD_FIFO_DEPTH + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(AXIS_DEPTH + 1);
   localparam int unsigned BEAT_INDEX_W = HIT_WORDS_W;
+  localparam logic [SEGMENT_W-1:0] SEGMENT_LAST = SEGMENT_W'(PAYLOAD_SEGMENTS - 1);
 
-  // an item is one hit of a cluster (F), a cluster record without hits (S) or the frame
-  // record, and cluster_end asks for the next cluster record after the hit words
+  // An item is one hit of a cluster (F), a cluster record without hits (S) or the frame record,
+  // and cluster_end asks for the next cluster record after the hit words. A frame item carries
+  // the frame's summary for its frame record.
   typedef struct packed {
-    logic         frame_end;
-    logic         hit;
-    logic         cluster_end;
-    logic         ebuf;
-    payload_ptr_t ptr;
+    logic           frame_end;
+    logic           hit;
+    logic           cluster_end;
+    payload_ptr_t   ptr;
+    frame_summary_t frame;
   } item_t;
 
   // item queue
-  logic                                            item_push;
-  item_t                                           item_push_data;
-  logic                                            item_pop;
-  item_t                                           item_head;
-  logic                                            item_empty;
-  logic                                            item_full;
+  logic                                                 item_push;
+  item_t                                                item_push_data;
+  logic                                                 item_pop;
+  item_t                                                item_head;
+  logic                                                 item_empty;
+  logic                                                 item_full;
   // the S counter checks item_full only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [  ITEM_COUNT_W-1:0]            item_count;
+  logic            [       ITEM_COUNT_W-1:0]            item_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // frame being read, known from its summary once its walk has ended
+  logic                                                 frame_open;
 
   // record prefetch
-  logic            [   FRAME_TAG_W-1:0]            prefetch_frames;
-  logic                                            prefetch_active;
-  logic            [   HIT_COUNT_W-1:0]            prefetch_cluster;
-  logic                                            prefetch_pending_s1;
-  logic                                            prefetch_ebuf_s1;
-  logic                                            prefetch_walk_done;
-  logic            [   HIT_COUNT_W-1:0]            prefetch_clusters;
-  logic            [   HIT_COUNT_W-1:0]            prefetch_records_done;
-  logic                                            prefetch_finished;
-  logic                                            prefetch_issue;
-  logic                                            record_pop;
-  cluster_record_t                                 record_head;
-  logic                                            record_empty;
+  logic            [     RECORD_COUNT_W-1:0]            prefetch_count;
+  logic                                                 prefetch_pending_s1;
+  logic                                                 prefetch_issue;
+  logic                                                 record_pop;
+  cluster_record_t                                      record_head;
+  logic                                                 record_empty;
   // watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                            record_full;
+  logic                                                 record_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [RECORD_COUNT_W-1:0]            record_count;
+  logic            [RECORD_FIFO_COUNT_W-1:0]            record_count;
 
   // beat issue
-  logic            [ OUTSTANDING_W-1:0]            outstanding;
-  logic            [  BEAT_INDEX_W-1:0]            beat_index;
-  logic                                            beat_in_record;
-  logic                                            beat_credit;
-  logic                                            record_phase;
-  logic                                            hit_last;
-  logic                                            record_last;
-  logic                                            issue_hit;
-  logic                                            issue_record;
-  logic                                            issue_frame;
-  logic                                            issue_any;
-  // the frame context of the descriptor is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  frame_desc_t                                     head_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            [   HIT_COUNT_W-1:0]            head_clusters;
-  frame_record_t                                   frame_record;
-  logic            [  RECORD_BEATS-1:0][OUT_W-1:0] record_beats;
-  logic            [  RECORD_BEATS-1:0][OUT_W-1:0] frame_beats;
-  logic                                            beat_valid_s1;
-  logic                                            beat_payload_s1;
-  logic            [         OUT_W-1:0]            beat_word_s1;
-  beat_side_t                                      beat_side_s1;
+  logic            [      OUTSTANDING_W-1:0]            outstanding;
+  logic            [       BEAT_INDEX_W-1:0]            beat_index;
+  logic                                                 beat_in_record;
+  logic                                                 beat_credit;
+  logic                                                 record_phase;
+  logic                                                 hit_last;
+  logic                                                 record_last;
+  logic                                                 issue_hit;
+  logic                                                 issue_record;
+  logic                                                 issue_frame;
+  logic                                                 issue_any;
+  frame_record_t                                        frame_record;
+  logic            [       RECORD_BEATS-1:0][OUT_W-1:0] record_beats;
+  logic            [       RECORD_BEATS-1:0][OUT_W-1:0] frame_beats;
+  logic                                                 beat_valid_s1;
+  logic                                                 beat_payload_s1;
+  logic            [              OUT_W-1:0]            beat_word_s1;
+  beat_side_t                                           beat_side_s1;
+  logic            [       SEGMENT_ADDR_W:0]            word_offset;
 
   hrl_emit_fifo #(
       .item_t(item_t),
@@ -132,38 +128,34 @@ module hrl_emit_read
       WALKER_SECOND_WAIT
     } walker_state_e;
 
-    walker_state_e                    walker_state;
-    logic          [ FRAME_TAG_W-1:0] walker_frames;
-    logic          [ HIT_COUNT_W-1:0] walker_cluster;
-    logic          [STACK_ADDR_W-1:0] walker_header;
-    logic          [STACK_ADDR_W-1:0] walker_addr;
-    logic          [STACK_ADDR_W-1:0] walker_next;
-    logic          [ HIT_COUNT_W-1:0] walker_left;
-    logic                             walker_second;
-    logic                             read_item_s1;
-    logic                             read_second_s1;
-    logic                             read_end_s1;
-    logic                             read_ebuf_s1;
-    logic                             walker_walk_done;
-    logic          [ HIT_COUNT_W-1:0] walker_clusters;
-    logic          [ HIT_COUNT_W-1:0] walker_headers_done;
-    logic          [  STACK_ADDR_W:0] walker_entries_written;
-    stack_entry_t                     rdata_s1;
-    logic                             walker_ebuf;
-    logic                             frame_pending;
-    logic                             frame_finished;
-    logic                             item_room;
-    logic                             frame_push;
-    logic                             issued;
+    walker_state_e                         walker_state;
+    logic          [      FRAME_TAG_W-1:0] walker_frames;
+    logic          [      HIT_COUNT_W-1:0] walker_cluster;
+    logic          [STACK_RING_ADDR_W-1:0] walker_headers;
+    logic          [STACK_RING_ADDR_W-1:0] walker_header;
+    logic          [STACK_RING_ADDR_W-1:0] walker_addr;
+    logic          [STACK_RING_ADDR_W-1:0] walker_next;
+    logic          [      HIT_COUNT_W-1:0] walker_left;
+    logic                                  walker_second;
+    logic                                  read_item_s1;
+    logic                                  read_second_s1;
+    logic                                  read_end_s1;
+    stack_entry_t                          rdata_s1;
+    logic                                  frame_pending;
+    logic                                  frame_finished;
+    logic                                  header_ready;
+    logic                                  item_room;
+    logic                                  frame_push;
+    logic                                  issued;
 
-    assign walker_ebuf = walker_frames[0];
-    assign walker_walk_done = stack_read_status[walker_ebuf].walk_done;
-    assign walker_clusters = stack_read_status[walker_ebuf].clusters;
-    assign walker_headers_done = stack_read_status[walker_ebuf].headers_done;
-    assign walker_entries_written = stack_read_status[walker_ebuf].entries_written;
-    assign rdata_s1 = idstack_read_rdata[read_ebuf_s1];
-    assign frame_pending = (walker_frames != stack_read_frames);
-    assign frame_finished = walker_walk_done && (walker_cluster == walker_clusters);
+    // A header written while the frame is still being walked belongs to it. Once the walk has
+    // ended, the summary tells how many clusters the frame has.
+    assign rdata_s1 = idstack_read_rdata;
+    assign frame_pending = (walker_frames != stack_read_progress.frames_started);
+    assign frame_open = (walker_frames == stack_read_progress.frames_ended);
+    assign frame_finished = frames_read_valid && (walker_cluster == frames_read_head.clusters);
+    assign header_ready = (stack_read_progress.headers_written != walker_headers)
+        && (frames_read_valid ? !frame_finished : frame_open);
     assign item_room = (32'(item_count) + 32'(read_item_s1)) < ITEM_FIFO_DEPTH;
     assign frame_push     = (walker_state == WALKER_NEXT) && frame_finished && !read_item_s1
                           && !item_full;
@@ -174,14 +166,14 @@ module hrl_emit_read
       read_idstack_addr = walker_addr;
       unique case (walker_state)
         WALKER_NEXT: begin
-          read_idstack_req  = !frame_finished && (walker_headers_done > walker_cluster);
+          read_idstack_req  = header_ready;
           read_idstack_addr = walker_header;
         end
         WALKER_FIRST: begin
           read_idstack_req = item_room;
         end
         WALKER_SECOND: begin
-          read_idstack_req  = item_room && ({1'b0, walker_next} < walker_entries_written);
+          read_idstack_req  = item_room && (walker_next != stack_read_progress.stack_end);
           read_idstack_addr = walker_next;
         end
         default: begin
@@ -190,7 +182,6 @@ module hrl_emit_read
       endcase
     end
 
-    assign read_idstack_ebuf = walker_ebuf;
     assign issued = read_idstack_req && idstack_read_grant;
 
     // walker
@@ -199,6 +190,7 @@ module hrl_emit_read
         walker_state   <= WALKER_IDLE;
         walker_frames  <= '0;
         walker_cluster <= '0;
+        walker_headers <= '0;
         walker_header  <= '0;
         walker_addr    <= '0;
         walker_next    <= '0;
@@ -207,20 +199,17 @@ module hrl_emit_read
         read_item_s1   <= 1'b0;
         read_second_s1 <= 1'b0;
         read_end_s1    <= 1'b0;
-        read_ebuf_s1   <= 1'b0;
       end else begin
         read_item_s1 <= issued && (walker_state != WALKER_NEXT);
         if (issued) begin
           read_second_s1 <= (walker_state == WALKER_SECOND);
           read_end_s1    <= (walker_left == HIT_COUNT_W'(1)) && !walker_second;
-          read_ebuf_s1   <= walker_ebuf;
         end
 
         unique case (walker_state)
           WALKER_IDLE: begin
             if (frame_pending) begin
               walker_cluster <= '0;
-              walker_header  <= '0;
               walker_state   <= WALKER_NEXT;
             end
           end
@@ -229,15 +218,16 @@ module hrl_emit_read
               walker_frames <= walker_frames + 1'b1;
               walker_state  <= WALKER_IDLE;
             end else if (issued) begin
-              walker_state <= WALKER_HEADER;
+              walker_headers <= walker_headers + 1'b1;
+              walker_state   <= WALKER_HEADER;
             end
           end
           WALKER_HEADER: begin
-            walker_left   <= rdata_s1.header.first_length;
+            walker_left <= rdata_s1.header.first_length;
             walker_second <= rdata_s1.header.second_follows;
-            walker_addr   <= walker_header + STACK_ADDR_W'(rdata_s1.header.first_length);
-            walker_next   <= walker_header + STACK_ADDR_W'(rdata_s1.header.first_length) + 1'b1;
-            walker_state  <= WALKER_FIRST;
+            walker_addr <= walker_header + STACK_RING_ADDR_W'(rdata_s1.header.first_length);
+            walker_next <= walker_header + STACK_RING_ADDR_W'(rdata_s1.header.first_length) + 1'b1;
+            walker_state <= WALKER_FIRST;
           end
           WALKER_FIRST: begin
             if (issued) begin
@@ -279,54 +269,56 @@ module hrl_emit_read
       end
     end
 
-    // item from the id stack or the frame record
+    // item from the id stack or the frame summary
     always_comb begin
       item_push_data = '0;
       if (read_item_s1) begin
         item_push_data.hit = 1'b1;
         item_push_data.cluster_end = read_second_s1 ? rdata_s1.hit.last : read_end_s1;
-        item_push_data.ebuf = read_ebuf_s1;
         item_push_data.ptr = rdata_s1.hit.ptr;
       end else begin
         item_push_data.frame_end = 1'b1;
-        item_push_data.ebuf = walker_ebuf;
+        item_push_data.frame = frames_read_head;
       end
     end
 
     assign item_push = read_item_s1 || frame_push;
+    assign read_frames_pop = frame_push;
   end else begin : g_counter
     typedef enum logic {
       COUNTER_IDLE,
       COUNTER_NEXT
     } counter_state_e;
 
-    counter_state_e                   counter_state;
-    logic           [FRAME_TAG_W-1:0] counter_frames;
-    logic           [HIT_COUNT_W-1:0] counter_cluster;
-    logic                             counter_walk_done;
-    logic           [HIT_COUNT_W-1:0] counter_clusters;
-    logic           [HIT_COUNT_W-1:0] counter_records_done;
-    logic                             frame_finished;
-    logic                             cluster_push;
-    logic                             frame_push;
+    counter_state_e                      counter_state;
+    logic           [   FRAME_TAG_W-1:0] counter_frames;
+    logic           [   HIT_COUNT_W-1:0] counter_cluster;
+    logic           [RECORD_COUNT_W-1:0] counter_records;
+    logic                                frame_pending;
+    logic                                frame_finished;
+    logic                                cluster_ready;
+    logic                                cluster_push;
+    logic                                frame_push;
 
-    assign counter_walk_done = stack_read_status[counter_frames[0]].walk_done;
-    assign counter_clusters = stack_read_status[counter_frames[0]].clusters;
-    assign counter_records_done = stack_read_status[counter_frames[0]].records_done;
-    assign frame_finished = counter_walk_done && (counter_cluster == counter_clusters);
+    // a record written while the frame is still being walked belongs to it
+    assign frame_pending = (counter_frames != stack_read_progress.frames_started);
+    assign frame_open = (counter_frames == stack_read_progress.frames_ended);
+    assign frame_finished = frames_read_valid && (counter_cluster == frames_read_head.clusters);
+    assign cluster_ready = (stack_read_progress.records_written != counter_records)
+        && (frames_read_valid ? !frame_finished : frame_open);
     assign frame_push = (counter_state == COUNTER_NEXT) && frame_finished && !item_full;
-    assign cluster_push = (counter_state == COUNTER_NEXT) && !frame_finished && !item_full
-                        && (counter_records_done > counter_cluster);
+    assign cluster_push = (counter_state == COUNTER_NEXT) && cluster_ready && !item_full;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_state   <= COUNTER_IDLE;
         counter_frames  <= '0;
         counter_cluster <= '0;
+        counter_records <= '0;
       end else begin
         unique case (counter_state)
           COUNTER_IDLE: begin
-            if (counter_frames != stack_read_frames) begin
+            if (frame_pending) begin
               counter_cluster <= '0;
               counter_state   <= COUNTER_NEXT;
             end
@@ -337,6 +329,7 @@ module hrl_emit_read
               counter_state  <= COUNTER_IDLE;
             end else if (cluster_push) begin
               counter_cluster <= counter_cluster + 1'b1;
+              counter_records <= counter_records + 1'b1;
             end
           end
         endcase
@@ -347,50 +340,29 @@ module hrl_emit_read
       item_push_data             = '0;
       item_push_data.frame_end   = frame_push;
       item_push_data.cluster_end = !frame_push;
-      item_push_data.ebuf        = counter_frames[0];
+      item_push_data.frame       = frames_read_head;
     end
 
     assign item_push         = frame_push || cluster_push;
+    assign read_frames_pop   = frame_push;
     assign read_idstack_req  = 1'b0;
-    assign read_idstack_ebuf = 1'b0;
     assign read_idstack_addr = '0;
   end
 
-  // record prefetch
-  assign prefetch_walk_done = stack_read_status[prefetch_frames[0]].walk_done;
-  assign prefetch_clusters = stack_read_status[prefetch_frames[0]].clusters;
-  assign prefetch_records_done = stack_read_status[prefetch_frames[0]].records_done;
-  assign prefetch_finished = prefetch_walk_done && (prefetch_cluster == prefetch_clusters);
-  assign read_record_req = prefetch_active && !prefetch_finished
-                         && (prefetch_records_done > prefetch_cluster)
+  // record prefetch, in ring order over all frames
+  assign read_record_req = (stack_read_progress.records_written != prefetch_count)
                          && ((32'(record_count) + 32'(prefetch_pending_s1)) < RECORD_FIFO_DEPTH);
-  assign read_record_ebuf = prefetch_frames[0];
-  assign read_record_addr = prefetch_cluster[HIT_W-1:0];
+  assign read_record_addr = prefetch_count[RECORD_RING_ADDR_W-1:0];
   assign prefetch_issue = read_record_req && record_read_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefetch_frames     <= '0;
-      prefetch_active     <= 1'b0;
-      prefetch_cluster    <= '0;
+      prefetch_count      <= '0;
       prefetch_pending_s1 <= 1'b0;
-      prefetch_ebuf_s1    <= 1'b0;
     end else begin
       prefetch_pending_s1 <= prefetch_issue;
       if (prefetch_issue) begin
-        prefetch_ebuf_s1 <= prefetch_frames[0];
-      end
-
-      if (!prefetch_active) begin
-        if (prefetch_frames != stack_read_frames) begin
-          prefetch_active  <= 1'b1;
-          prefetch_cluster <= '0;
-        end
-      end else if (prefetch_finished) begin
-        prefetch_active <= 1'b0;
-        prefetch_frames <= prefetch_frames + 1'b1;
-      end else if (prefetch_issue) begin
-        prefetch_cluster <= prefetch_cluster + 1'b1;
+        prefetch_count <= prefetch_count + 1'b1;
       end
     end
   end
@@ -402,7 +374,7 @@ module hrl_emit_read
       .clk(clk),
       .rst_n(rst_n),
       .push(prefetch_pending_s1),
-      .push_item(record_read_rdata[prefetch_ebuf_s1]),
+      .push_item(record_read_rdata),
       .pop(record_pop),
       .head(record_head),
       .empty(record_empty),
@@ -424,21 +396,18 @@ module hrl_emit_read
                       || ((issue_record || issue_frame) && record_last);
   assign record_pop = issue_record && record_last;
 
-  assign head_desc = stack_read_status[item_head.ebuf].desc;
-  assign head_clusters = stack_read_status[item_head.ebuf].clusters;
-
   always_comb begin
-    frame_record                   = '0;
-    frame_record.word_type         = WT_FRAME;
-    frame_record.overflow          = head_desc.overflow;
-    frame_record.abort             = head_desc.abort;
-    frame_record.format_error      = head_desc.format_error;
-    frame_record.first_after_reset = head_desc.first_after_reset;
-    frame_record.tbin_shift        = head_desc.tbin_shift;
-    frame_record.frame_seq         = head_desc.frame_seq;
-    frame_record.accepted          = head_desc.abort ? '0 : FRAME_COUNT_W'(head_desc.hits);
-    frame_record.dropped           = head_desc.dropped;
-    frame_record.clusters          = FRAME_COUNT_W'(head_clusters);
+    frame_record = '0;
+    frame_record.word_type = WT_FRAME;
+    frame_record.overflow = item_head.frame.overflow;
+    frame_record.abort = item_head.frame.abort;
+    frame_record.format_error = item_head.frame.format_error;
+    frame_record.first_after_reset = item_head.frame.first_after_reset;
+    frame_record.tbin_shift = item_head.frame.tbin_shift;
+    frame_record.frame_seq = item_head.frame.frame_seq;
+    frame_record.accepted = item_head.frame.abort ? '0 : FRAME_COUNT_W'(item_head.frame.hits);
+    frame_record.dropped = item_head.frame.dropped;
+    frame_record.clusters = FRAME_COUNT_W'(item_head.frame.clusters);
   end
 
   assign record_beats = record_head;
@@ -476,12 +445,12 @@ module hrl_emit_read
 
   always_ff @(posedge clk) begin
     if (issue_any) begin
-      beat_payload_s1           <= issue_hit;
-      beat_side_s1.frame_last   <= issue_frame && record_last;
-      beat_side_s1.cluster_last <= issue_record && record_last;
-      beat_side_s1.collision    <= record_head.collision;
-      beat_side_s1.ebuf         <= head_desc.ebuf;
-      beat_side_s1.slot         <= head_desc.slot;
+      beat_payload_s1               <= issue_hit;
+      beat_side_s1.frame_last       <= issue_frame && record_last;
+      beat_side_s1.cluster_last     <= issue_record && record_last;
+      beat_side_s1.collision        <= record_head.collision;
+      beat_side_s1.hits             <= item_head.frame.hits;
+      beat_side_s1.payload_segments <= item_head.frame.payload_segments;
     end
     if (issue_record) begin
       beat_word_s1 <= record_beats[RECORD_BEATS-1-32'(beat_index)];
@@ -490,10 +459,20 @@ module hrl_emit_read
     end
   end
 
-  // payload words, read in the issue cycle and captured by the output in the next
+  // payload words, read in the issue cycle and captured by the output in the next; a hit's words
+  // run on into the next segment in ring order
+  assign word_offset = {1'b0, item_head.ptr.start.offset} + (SEGMENT_ADDR_W + 1)'(beat_index);
+
+  always_comb begin
+    emit_hitbuf_word_addr.offset  = word_offset[SEGMENT_ADDR_W-1:0];
+    emit_hitbuf_word_addr.segment = item_head.ptr.start.segment;
+    if (word_offset[SEGMENT_ADDR_W]) begin
+      emit_hitbuf_word_addr.segment = (item_head.ptr.start.segment == SEGMENT_LAST) ? '0
+          : item_head.ptr.start.segment + 1'b1;
+    end
+  end
+
   assign emit_hitbuf_word_en = issue_hit;
-  assign emit_hitbuf_word_slot = head_desc.slot;
-  assign emit_hitbuf_word_addr = item_head.ptr.start + SLOT_ADDR_W'(beat_index);
 
   assign read_axis_valid = beat_valid_s1;
   assign read_axis_data = beat_payload_s1 ? hitbuf_emit_word_rdata[OUT_W-1:0] : beat_word_s1;

@@ -4,26 +4,28 @@ module hrl_emit_stack
 #(
     parameter build_e BUILD = BUILD_F
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               walk_emit_frame_start,
-    input  frame_desc_t                        walk_emit_frame,
-    input  logic                               walk_emit_hit_valid,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     walk_emit_frame_start,
+    // the context is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_desc_t                              walk_emit_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     walk_emit_hit_valid,
     // the hit number is not needed here, and S leaves the payload pointer and sides unused
     /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_hit_t                          walk_emit_hit,
+    input  walk_hit_t                                walk_emit_hit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               walk_emit_frame_end,
-    output logic                               stack_idstack_we,
-    output logic                               stack_idstack_ebuf,
-    output logic            [STACK_ADDR_W-1:0] stack_idstack_addr,
-    output stack_entry_t                       stack_idstack_wdata,
-    output logic                               stack_record_we,
-    output logic                               stack_record_ebuf,
-    output logic            [       HIT_W-1:0] stack_record_addr,
-    output cluster_record_t                    stack_record_wdata,
-    output logic            [ FRAME_TAG_W-1:0] stack_read_frames,
-    output ebuf_status_t    [    NUM_EBUF-1:0] stack_read_status
+    input  logic                                     walk_emit_frame_end,
+    output logic                                     stack_idstack_we,
+    output logic            [ STACK_RING_ADDR_W-1:0] stack_idstack_addr,
+    output stack_entry_t                             stack_idstack_wdata,
+    output logic                                     stack_record_we,
+    output logic            [RECORD_RING_ADDR_W-1:0] stack_record_addr,
+    output cluster_record_t                          stack_record_wdata,
+    output logic                                     stack_frames_push,
+    output frame_summary_t                           stack_frames_item,
+    output walk_progress_t                           stack_read_progress
 );
 
   localparam int unsigned PRODUCT_CHANNEL_W = HIT_CHARGE_W + CH_W;
@@ -33,7 +35,6 @@ module hrl_emit_stack
   localparam int unsigned LANES = 2;
 
   typedef struct packed {
-    logic                        ebuf;
     logic                        collision;
     logic                        frame_edge;
     logic                        charge_zero;
@@ -46,183 +47,171 @@ module hrl_emit_stack
     logic [CLUSTER_CHARGE_W-1:0] charge;
   } cluster_side_t;
 
-  // frame events
-  logic                                                     any_active_s0;
-  logic                                                     event_ebuf_s0;
-  logic                                                     new_frame_s0;
-  logic            [         NUM_EBUF-1:0]                  entry_here_s0;
-  logic            [         NUM_EBUF-1:0]                  walk_active;
-  logic                                                     walk_ebuf;
-  logic            [      FRAME_TAG_W-1:0]                  frames_started;
-  frame_desc_t     [         NUM_EBUF-1:0]                  frame_desc;
-  logic            [         NUM_EBUF-1:0]                  walk_done;
-  logic            [         NUM_EBUF-1:0][HIT_COUNT_W-1:0] clusters;
-  logic            [         NUM_EBUF-1:0][HIT_COUNT_W-1:0] records_done;
-  logic            [         NUM_EBUF-1:0][HIT_COUNT_W-1:0] headers_done;
-  logic            [         NUM_EBUF-1:0][ STACK_ADDR_W:0] entries_written;
+  // frame being walked
+  logic            [      FRAME_TAG_W-1:0]                 frames_started;
+  logic            [      FRAME_TAG_W-1:0]                 frames_ended;
+  frame_desc_t                                             walk_desc;
+  logic            [      HIT_COUNT_W-1:0]                 walk_clusters;
+  frame_summary_t                                          summary_s0;
+  logic                                                    summary_push_s1;
+  frame_summary_t                                          summary_s1;
 
   // accumulation
-  logic                                                     acc_valid_s1;
-  logic                                                     entry_s1;
-  logic                                                     end_cluster_s1;
-  logic                                                     ebuf_s1;
-  logic                                                     collision_s1;
-  logic            [     HIT_CHARGE_W-1:0]                  charge_s1;
-  logic            [         SAMPLE_W-1:0]                  peak_s1;
-  logic            [             CH_W-1:0]                  channel_s1;
-  logic            [            BIN_W-1:0]                  bin_s1;
-  logic            [PRODUCT_CHANNEL_W-1:0]                  product_channel_s1;
-  logic            [    PRODUCT_BIN_W-1:0]                  product_bin_s1;
+  logic                                                    acc_valid_s1;
+  logic                                                    entry_s1;
+  logic                                                    end_cluster_s1;
+  logic                                                    collision_s1;
+  logic            [     HIT_CHARGE_W-1:0]                 charge_s1;
+  logic            [         SAMPLE_W-1:0]                 peak_s1;
+  logic            [             CH_W-1:0]                 channel_s1;
+  logic            [            BIN_W-1:0]                 bin_s1;
+  logic            [PRODUCT_CHANNEL_W-1:0]                 product_channel_s1;
+  logic            [    PRODUCT_BIN_W-1:0]                 product_bin_s1;
 
-  logic                                                     acc_valid_s2;
-  logic                                                     entry_s2;
-  logic                                                     end_cluster_s2;
-  logic            [        MOMENT_LO_W:0]                  sum_channel_lo_s1;
-  logic            [        MOMENT_LO_W:0]                  sum_bin_lo_s1;
-  logic                                                     carry_channel_s2;
-  logic                                                     carry_bin_s2;
-  logic            [      MOMENT_HI_W-1:0]                  product_channel_hi_s2;
-  logic            [      MOMENT_HI_W-1:0]                  product_bin_hi_s2;
+  logic                                                    acc_valid_s2;
+  logic                                                    entry_s2;
+  logic                                                    end_cluster_s2;
+  logic            [        MOMENT_LO_W:0]                 sum_channel_lo_s1;
+  logic            [        MOMENT_LO_W:0]                 sum_bin_lo_s1;
+  logic                                                    carry_channel_s2;
+  logic                                                    carry_bin_s2;
+  logic            [      MOMENT_HI_W-1:0]                 product_channel_hi_s2;
+  logic            [      MOMENT_HI_W-1:0]                 product_bin_hi_s2;
 
-  logic            [      HIT_COUNT_W-1:0]                  cluster_count;
-  logic            [ CLUSTER_CHARGE_W-1:0]                  cluster_charge;
-  logic            [         SAMPLE_W-1:0]                  cluster_peak;
-  logic            [             CH_W-1:0]                  cluster_channel_min;
-  logic            [             CH_W-1:0]                  cluster_channel_max;
-  logic            [            BIN_W-1:0]                  cluster_bin_min;
-  logic            [            BIN_W-1:0]                  cluster_bin_max;
-  logic                                                     cluster_collision;
-  logic                                                     cluster_frame_edge;
-  logic                                                     cluster_ebuf;
-  logic            [      MOMENT_LO_W-1:0]                  moment_channel_lo;
-  logic            [      MOMENT_LO_W-1:0]                  moment_bin_lo;
-  logic            [      MOMENT_HI_W-1:0]                  moment_channel_hi;
-  logic            [      MOMENT_HI_W-1:0]                  moment_bin_hi;
+  logic            [      HIT_COUNT_W-1:0]                 cluster_count;
+  logic            [ CLUSTER_CHARGE_W-1:0]                 cluster_charge;
+  logic            [         SAMPLE_W-1:0]                 cluster_peak;
+  logic            [             CH_W-1:0]                 cluster_channel_min;
+  logic            [             CH_W-1:0]                 cluster_channel_max;
+  logic            [            BIN_W-1:0]                 cluster_bin_min;
+  logic            [            BIN_W-1:0]                 cluster_bin_max;
+  logic                                                    cluster_collision;
+  logic                                                    cluster_frame_edge;
+  logic            [      MOMENT_LO_W-1:0]                 moment_channel_lo;
+  logic            [      MOMENT_LO_W-1:0]                 moment_bin_lo;
+  logic            [      MOMENT_HI_W-1:0]                 moment_channel_hi;
+  logic            [      MOMENT_HI_W-1:0]                 moment_bin_hi;
 
-  logic                                                     finish_s3;
-  logic                                                     charge_zero_s3;
+  logic                                                    finish_s3;
+  logic                                                    charge_zero_s3;
 
   // centroid division
-  logic            [            LANES-1:0][ DIVIDEND_W-1:0] div_dividend_s3;
-  logic            [ CLUSTER_CHARGE_W-1:0]                  div_divisor_s3;
-  logic                                                     div_valid;
-  logic            [            LANES-1:0][ QUOTIENT_W-1:0] div_quotient;
-  cluster_side_t                                            side_push_s3;
-  cluster_side_t                                            side_head;
+  logic            [            LANES-1:0][DIVIDEND_W-1:0] div_dividend_s3;
+  logic            [ CLUSTER_CHARGE_W-1:0]                 div_divisor_s3;
+  logic                                                    div_valid;
+  logic            [            LANES-1:0][QUOTIENT_W-1:0] div_quotient;
+  cluster_side_t                                           side_push_s3;
+  cluster_side_t                                           side_head;
   // fifo status is watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                     side_empty;
-  logic                                                     side_full;
-  logic            [     SIDE_COUNT_W-1:0]                  side_count;
+  logic                                                    side_empty;
+  logic                                                    side_full;
+  logic            [     SIDE_COUNT_W-1:0]                 side_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // record write, the cycle after the divider output
-  logic                                                     record_write_s4;
-  logic                                                     record_ebuf_s4;
-  cluster_record_t                                          record_data_s4;
-  cluster_record_t                                          record_next;
+  logic                                                    record_write_s4;
+  cluster_record_t                                         record_data_s4;
+  cluster_record_t                                         record_next;
+  logic            [   RECORD_COUNT_W-1:0]                 records_written;
 
-  assign any_active_s0 = |walk_active;
-  assign event_ebuf_s0 = any_active_s0 ? walk_ebuf : walk_emit_frame.ebuf;
-  assign new_frame_s0  = walk_emit_frame_start && !any_active_s0;
-
-  // walk order of frames
+  // frame order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_active    <= '0;
-      walk_ebuf      <= 1'b0;
       frames_started <= '0;
+      frames_ended   <= '0;
     end else begin
       if (walk_emit_frame_start) begin
         frames_started <= frames_started + 1'b1;
       end
-
-      for (int ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
-        if (walk_emit_frame_start && walk_emit_frame.ebuf == 1'(ebuf)) begin
-          walk_active[ebuf] <= !(walk_emit_frame_end && !any_active_s0);
-        end else if (walk_emit_frame_end && event_ebuf_s0 == 1'(ebuf)) begin
-          walk_active[ebuf] <= 1'b0;
-        end
-      end
-
       if (walk_emit_frame_end) begin
-        walk_ebuf <= !event_ebuf_s0;
-      end else if (new_frame_s0) begin
-        walk_ebuf <= walk_emit_frame.ebuf;
+        frames_ended <= frames_ended + 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
-      if (walk_emit_frame_start && walk_emit_frame.ebuf == 1'(ebuf)) begin
-        frame_desc[ebuf] <= walk_emit_frame;
-      end
-    end
-  end
-
-  // per-buffer progress
-  always_comb begin
-    for (int ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
-      entry_here_s0[ebuf] = walk_emit_hit_valid && walk_emit_hit.entry
-                          && (event_ebuf_s0 == 1'(ebuf));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_done    <= '0;
-      clusters     <= '0;
-      records_done <= '0;
-    end else begin
-      for (int ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
-        if (walk_emit_frame_start && walk_emit_frame.ebuf == 1'(ebuf)) begin
-          walk_done[ebuf]    <= walk_emit_frame_end && !any_active_s0;
-          clusters[ebuf]     <= '0;
-          records_done[ebuf] <= '0;
-        end else begin
-          if (walk_emit_frame_end && event_ebuf_s0 == 1'(ebuf)) begin
-            walk_done[ebuf] <= 1'b1;
-          end
-          if (entry_here_s0[ebuf]) begin
-            clusters[ebuf] <= clusters[ebuf] + 1'b1;
-          end
-          if (record_write_s4 && record_ebuf_s4 == 1'(ebuf)) begin
-            records_done[ebuf] <= records_done[ebuf] + 1'b1;
-          end
-        end
-      end
+      walk_desc <= '0;
+    end else if (walk_emit_frame_start) begin
+      walk_desc <= walk_emit_frame;
     end
   end
 
-  if (BUILD == BUILD_F) begin : g_idstack
-    logic                            hit_write_s1;
-    logic                            hit_ebuf_s1;
-    logic         [STACK_ADDR_W-1:0] hit_addr_s1;
-    stack_entry_t                    hit_data_s1;
-    logic                            header_write_s1;
-    logic                            header_ebuf_s1;
-    logic         [STACK_ADDR_W-1:0] header_addr_s1;
-    stack_entry_t                    header_data_s1;
-    logic                            header_write_s2;
-    logic                            header_ebuf_s2;
-    logic         [STACK_ADDR_W-1:0] header_addr_s2;
-    stack_entry_t                    header_data_s2;
-    logic         [  STACK_ADDR_W:0] stack_top;
-    logic         [STACK_ADDR_W-1:0] header_addr;
-    logic         [ HIT_COUNT_W-1:0] first_length;
-    logic         [STACK_ADDR_W-1:0] hit_addr_s0;
-    logic         [STACK_ADDR_W-1:0] header_addr_s0;
-    logic         [ HIT_COUNT_W-1:0] first_length_s0;
-    stack_entry_t                    hit_data_s0;
-    stack_entry_t                    header_data_s0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_clusters <= '0;
+    end else if (walk_emit_frame_start) begin
+      walk_clusters <= '0;
+    end else if (walk_emit_hit_valid && walk_emit_hit.entry) begin
+      walk_clusters <= walk_clusters + 1'b1;
+    end
+  end
 
-    // the header slot is reserved at the entry and filled once the first side ends, so a
-    // cluster holds its header, the first side upward from the entry, then the second side
+  // a frame of zero hits starts and ends in one cycle, so its summary comes from the port
+  always_comb begin
+    // the context is not part of the summary
+    /* verilator lint_off UNUSEDSIGNAL */
+    frame_desc_t desc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    desc                         = walk_emit_frame_start ? walk_emit_frame : walk_desc;
+    summary_s0                   = '0;
+    summary_s0.payload_segments  = desc.payload_segments;
+    summary_s0.hits              = desc.hits;
+    summary_s0.clusters          = walk_emit_frame_start ? '0 : walk_clusters;
+    summary_s0.frame_seq         = desc.frame_seq;
+    summary_s0.first_after_reset = desc.first_after_reset;
+    summary_s0.dropped           = desc.dropped;
+    summary_s0.overflow          = desc.overflow;
+    summary_s0.abort             = desc.abort;
+    summary_s0.format_error      = desc.format_error;
+    summary_s0.tbin_shift        = desc.tbin_shift;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_push_s1 <= 1'b0;
+    end else if (walk_emit_frame_end || summary_push_s1) begin
+      summary_push_s1 <= walk_emit_frame_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_emit_frame_end) begin
+      summary_s1 <= summary_s0;
+    end
+  end
+
+  assign stack_frames_push = summary_push_s1;
+  assign stack_frames_item = summary_s1;
+
+  if (BUILD == BUILD_F) begin : g_idstack
+    logic                                 hit_write_s1;
+    logic         [STACK_RING_ADDR_W-1:0] hit_addr_s1;
+    stack_entry_t                         hit_data_s1;
+    logic                                 header_write_s1;
+    logic         [STACK_RING_ADDR_W-1:0] header_addr_s1;
+    stack_entry_t                         header_data_s1;
+    logic                                 header_write_s2;
+    logic         [STACK_RING_ADDR_W-1:0] header_addr_s2;
+    stack_entry_t                         header_data_s2;
+    logic         [STACK_RING_ADDR_W-1:0] stack_top;
+    logic         [STACK_RING_ADDR_W-1:0] header_addr;
+    logic         [      HIT_COUNT_W-1:0] first_length;
+    logic         [STACK_RING_ADDR_W-1:0] stack_end;
+    logic         [STACK_RING_ADDR_W-1:0] headers_written;
+    logic         [STACK_RING_ADDR_W-1:0] hit_addr_s0;
+    logic         [STACK_RING_ADDR_W-1:0] header_addr_s0;
+    logic         [      HIT_COUNT_W-1:0] first_length_s0;
+    stack_entry_t                         hit_data_s0;
+    stack_entry_t                         header_data_s0;
+
+    // Frames follow each other in the ring without a gap. The header slot is reserved at the
+    // entry and filled once the first side ends, so a cluster holds its header, the first side
+    // upward from the entry, then the second side.
     always_comb begin
-      hit_addr_s0     = walk_emit_hit.entry ? stack_top[STACK_ADDR_W-1:0] + 1'b1
-                                            : stack_top[STACK_ADDR_W-1:0];
-      header_addr_s0 = walk_emit_hit.entry ? stack_top[STACK_ADDR_W-1:0] : header_addr;
+      hit_addr_s0    = walk_emit_hit.entry ? stack_top + 1'b1 : stack_top;
+      header_addr_s0 = walk_emit_hit.entry ? stack_top : header_addr;
       if (walk_emit_hit.entry) begin
         first_length_s0 = HIT_COUNT_W'(1);
       end else if (walk_emit_hit.side == SIDE_FIRST) begin
@@ -246,16 +235,10 @@ module hrl_emit_stack
         stack_top    <= '0;
         header_addr  <= '0;
         first_length <= '0;
-      end else begin
-        if (walk_emit_frame_end) begin
-          stack_top <= '0;
-        end else if (walk_emit_hit_valid) begin
-          stack_top <= walk_emit_hit.entry ? stack_top + (STACK_ADDR_W + 1)'(2) : stack_top + 1'b1;
-        end
-        if (walk_emit_hit_valid) begin
-          header_addr  <= header_addr_s0;
-          first_length <= first_length_s0;
-        end
+      end else if (walk_emit_hit_valid) begin
+        stack_top    <= hit_addr_s0 + 1'b1;
+        header_addr  <= header_addr_s0;
+        first_length <= first_length_s0;
       end
     end
 
@@ -274,17 +257,14 @@ module hrl_emit_stack
 
     always_ff @(posedge clk) begin
       if (walk_emit_hit_valid) begin
-        hit_ebuf_s1 <= event_ebuf_s0;
         hit_addr_s1 <= hit_addr_s0;
         hit_data_s1 <= hit_data_s0;
       end
       if (walk_emit_hit_valid && walk_emit_hit.end_first) begin
-        header_ebuf_s1 <= event_ebuf_s0;
         header_addr_s1 <= header_addr_s0;
         header_data_s1 <= header_data_s0;
       end
       if (header_write_s1) begin
-        header_ebuf_s2 <= header_ebuf_s1;
         header_addr_s2 <= header_addr_s1;
         header_data_s2 <= header_data_s1;
       end
@@ -293,38 +273,32 @@ module hrl_emit_stack
     // id stack progress
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        headers_done    <= '0;
-        entries_written <= '0;
+        stack_end       <= '0;
+        headers_written <= '0;
       end else begin
-        for (int ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
-          if (walk_emit_frame_start && walk_emit_frame.ebuf == 1'(ebuf)) begin
-            headers_done[ebuf]    <= '0;
-            entries_written[ebuf] <= '0;
-          end else begin
-            if (hit_write_s1 && hit_ebuf_s1 == 1'(ebuf)) begin
-              entries_written[ebuf] <= {1'b0, hit_addr_s1} + 1'b1;
-            end
-            if (header_write_s2 && header_ebuf_s2 == 1'(ebuf)) begin
-              headers_done[ebuf] <= headers_done[ebuf] + 1'b1;
-            end
-          end
+        if (hit_write_s1) begin
+          stack_end <= hit_addr_s1 + 1'b1;
+        end
+        if (header_write_s2) begin
+          headers_written <= headers_written + 1'b1;
         end
       end
     end
 
     // a hit event is at least five cycles after the previous one, so the header write of one
     // event never meets the hit write of the next
-    assign stack_idstack_we    = hit_write_s1 || header_write_s2;
-    assign stack_idstack_ebuf  = hit_write_s1 ? hit_ebuf_s1 : header_ebuf_s2;
-    assign stack_idstack_addr  = hit_write_s1 ? hit_addr_s1 : header_addr_s2;
-    assign stack_idstack_wdata = hit_write_s1 ? hit_data_s1 : header_data_s2;
+    assign stack_idstack_we                    = hit_write_s1 || header_write_s2;
+    assign stack_idstack_addr                  = hit_write_s1 ? hit_addr_s1 : header_addr_s2;
+    assign stack_idstack_wdata                 = hit_write_s1 ? hit_data_s1 : header_data_s2;
+
+    assign stack_read_progress.stack_end       = stack_end;
+    assign stack_read_progress.headers_written = headers_written;
   end else begin : g_no_idstack
-    assign headers_done        = '0;
-    assign entries_written     = '0;
-    assign stack_idstack_we    = 1'b0;
-    assign stack_idstack_ebuf  = 1'b0;
-    assign stack_idstack_addr  = '0;
-    assign stack_idstack_wdata = '0;
+    assign stack_idstack_we                    = 1'b0;
+    assign stack_idstack_addr                  = '0;
+    assign stack_idstack_wdata                 = '0;
+    assign stack_read_progress.stack_end       = '0;
+    assign stack_read_progress.headers_written = '0;
   end
 
   // hit products
@@ -344,7 +318,6 @@ module hrl_emit_stack
     if (walk_emit_hit_valid) begin
       entry_s1           <= walk_emit_hit.entry;
       end_cluster_s1     <= walk_emit_hit.end_cluster;
-      ebuf_s1            <= event_ebuf_s0;
       collision_s1       <= walk_emit_hit.collision;
       charge_s1          <= walk_emit_hit.charge;
       peak_s1            <= walk_emit_hit.peak;
@@ -364,7 +337,6 @@ module hrl_emit_stack
 
   always_ff @(posedge clk) begin
     if (acc_valid_s1) begin
-
       cluster_count  <= entry_s1 ? HIT_COUNT_W'(1) : cluster_count + 1'b1;
       cluster_charge <= (entry_s1 ? '0 : cluster_charge) + CLUSTER_CHARGE_W'(charge_s1);
       if (entry_s1 || peak_s1 > cluster_peak) begin
@@ -382,11 +354,8 @@ module hrl_emit_stack
       if (entry_s1 || bin_s1 > cluster_bin_max) begin
         cluster_bin_max <= bin_s1;
       end
-      cluster_collision  <= entry_s1 ? collision_s1 : (cluster_collision || collision_s1);
+      cluster_collision <= entry_s1 ? collision_s1 : (cluster_collision || collision_s1);
       cluster_frame_edge <= (!entry_s1 && cluster_frame_edge) || (bin_s1 == '0) || (bin_s1 == '1);
-      if (entry_s1) begin
-        cluster_ebuf <= ebuf_s1;
-      end
       moment_channel_lo <= sum_channel_lo_s1[MOMENT_LO_W-1:0];
       moment_bin_lo <= sum_bin_lo_s1[MOMENT_LO_W-1:0];
 
@@ -424,7 +393,6 @@ module hrl_emit_stack
     end
 
     side_push_s3             = '0;
-    side_push_s3.ebuf        = cluster_ebuf;
     side_push_s3.collision   = cluster_collision;
     side_push_s3.frame_edge  = cluster_frame_edge;
     side_push_s3.charge_zero = charge_zero_s3;
@@ -504,28 +472,26 @@ module hrl_emit_stack
 
   always_ff @(posedge clk) begin
     if (div_valid) begin
-      record_ebuf_s4 <= side_head.ebuf;
       record_data_s4 <= record_next;
     end
   end
 
-  assign stack_record_we    = record_write_s4;
-  assign stack_record_ebuf  = record_ebuf_s4;
-  assign stack_record_addr  = records_done[record_ebuf_s4][HIT_W-1:0];
-  assign stack_record_wdata = record_data_s4;
-
-  // status towards the emitter
-  assign stack_read_frames = frames_started;
-
-  always_comb begin
-    for (int ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
-      stack_read_status[ebuf].desc            = frame_desc[ebuf];
-      stack_read_status[ebuf].walk_done       = walk_done[ebuf];
-      stack_read_status[ebuf].clusters        = clusters[ebuf];
-      stack_read_status[ebuf].headers_done    = headers_done[ebuf];
-      stack_read_status[ebuf].records_done    = records_done[ebuf];
-      stack_read_status[ebuf].entries_written = entries_written[ebuf];
+  // records of consecutive frames follow each other in the ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_written <= '0;
+    end else if (record_write_s4) begin
+      records_written <= records_written + 1'b1;
     end
   end
+
+  assign stack_record_we    = record_write_s4;
+  assign stack_record_addr  = records_written[RECORD_RING_ADDR_W-1:0];
+  assign stack_record_wdata = record_data_s4;
+
+  // progress towards the emitter
+  assign stack_read_progress.frames_started  = frames_started;
+  assign stack_read_progress.frames_ended    = frames_ended;
+  assign stack_read_progress.records_written = records_written;
 
 endmodule

@@ -16,6 +16,7 @@ rtl/hrl_walk.sv
 rtl/hrl_emit_fifo.sv
 rtl/hrl_emit_div.sv
 rtl/hrl_emit_stack.sv
+rtl/hrl_emit_frames.sv
 rtl/hrl_emit_read.sv
 rtl/hrl_emit_axis.sv
 rtl/hrl_emit.sv

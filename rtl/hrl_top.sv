@@ -42,8 +42,9 @@ module hrl_top
   // ingest and ctl
   logic ctl_ingest_enable;
   ctrl_cfg_t ctl_ingest_cfg;
-  logic ctl_ingest_slot_free;
-  logic ingest_ctl_frame_start;
+  logic ctl_ingest_payload_free;
+  logic [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments;
+  logic ingest_ctl_payload_busy;
   logic ingest_ctl_frame_in;
   logic ingest_ctl_fill_req;
   logic ctl_ingest_fill_grant;
@@ -66,8 +67,7 @@ module hrl_top
   logic [HIT_W-1:0] ingest_hitbuf_ptr_addr;
   payload_ptr_t ingest_hitbuf_ptr_wdata;
   logic ingest_hitbuf_word_en;
-  logic [SLOT_W-1:0] ingest_hitbuf_word_slot;
-  logic [SLOT_ADDR_W-1:0] ingest_hitbuf_word_addr;
+  payload_addr_t ingest_hitbuf_word_addr;
   logic [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata;
   logic [NUM_CTX-1:0] ingest_pend_set_en;
   logic [HIT_W-1:0] ingest_pend_set_hit;
@@ -111,12 +111,11 @@ module hrl_top
   walk_hit_t walk_emit_hit;
   logic walk_emit_frame_end;
   logic emit_hitbuf_word_en;
-  logic [SLOT_W-1:0] emit_hitbuf_word_slot;
-  logic [SLOT_ADDR_W-1:0] emit_hitbuf_word_addr;
+  payload_addr_t emit_hitbuf_word_addr;
   logic [AXIS_OUT_F_W-1:0] hitbuf_emit_word_rdata;
   logic emit_ctl_frame_done;
-  logic emit_ctl_frame_ebuf;
-  logic [SLOT_W-1:0] emit_ctl_frame_slot;
+  logic [HIT_COUNT_W-1:0] emit_ctl_frame_hits;
+  logic [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments;
   logic emit_ctl_cluster_sent;
   logic emit_ctl_cluster_collision;
 
@@ -132,42 +131,42 @@ module hrl_top
   hrl_ingest #(
       .BUILD(BUILD)
   ) u_ingest (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .s_axis_tdata            (s_axis_tdata),
-      .s_axis_tvalid           (s_axis_tvalid),
-      .s_axis_tready           (s_axis_tready),
-      .s_axis_tlast            (s_axis_tlast),
-      .ctl_ingest_enable       (ctl_ingest_enable),
-      .ctl_ingest_cfg          (ctl_ingest_cfg),
-      .ctl_ingest_slot_free    (ctl_ingest_slot_free),
-      .ingest_ctl_frame_start  (ingest_ctl_frame_start),
-      .ingest_ctl_frame_in     (ingest_ctl_frame_in),
-      .ingest_ctl_fill_req     (ingest_ctl_fill_req),
-      .ctl_ingest_fill_grant   (ctl_ingest_fill_grant),
-      .ingest_ctl_fill_done    (ingest_ctl_fill_done),
-      .ingest_ctl_fill_summary (ingest_ctl_fill_summary),
-      .ingest_store_cell_en    (ingest_store_cell_en),
-      .ingest_store_cell_we    (ingest_store_cell_we),
-      .ingest_store_cell_ctx   (ingest_store_cell_ctx),
-      .ingest_store_cell_bank  (ingest_store_cell_bank),
-      .ingest_store_cell_addr  (ingest_store_cell_addr),
-      .ingest_store_cell_wdata (ingest_store_cell_wdata),
-      .ingest_store_row_en     (ingest_store_row_en),
-      .ingest_store_row_ctx    (ingest_store_row_ctx),
-      .ingest_store_row_addr   (ingest_store_row_addr),
-      .ingest_store_row_wdata  (ingest_store_row_wdata),
-      .ingest_hitbuf_ptr_en    (ingest_hitbuf_ptr_en),
-      .ingest_hitbuf_ptr_ctx   (ingest_hitbuf_ptr_ctx),
-      .ingest_hitbuf_ptr_addr  (ingest_hitbuf_ptr_addr),
-      .ingest_hitbuf_ptr_wdata (ingest_hitbuf_ptr_wdata),
-      .ingest_hitbuf_word_en   (ingest_hitbuf_word_en),
-      .ingest_hitbuf_word_slot (ingest_hitbuf_word_slot),
-      .ingest_hitbuf_word_addr (ingest_hitbuf_word_addr),
-      .ingest_hitbuf_word_wdata(ingest_hitbuf_word_wdata),
-      .ingest_pend_set_en      (ingest_pend_set_en),
-      .ingest_pend_set_hit     (ingest_pend_set_hit),
-      .store_cell_rdata        (store_cell_rdata)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .s_axis_tdata               (s_axis_tdata),
+      .s_axis_tvalid              (s_axis_tvalid),
+      .s_axis_tready              (s_axis_tready),
+      .s_axis_tlast               (s_axis_tlast),
+      .ctl_ingest_enable          (ctl_ingest_enable),
+      .ctl_ingest_cfg             (ctl_ingest_cfg),
+      .ctl_ingest_payload_free    (ctl_ingest_payload_free),
+      .ctl_ingest_payload_segments(ctl_ingest_payload_segments),
+      .ingest_ctl_payload_busy    (ingest_ctl_payload_busy),
+      .ingest_ctl_frame_in        (ingest_ctl_frame_in),
+      .ingest_ctl_fill_req        (ingest_ctl_fill_req),
+      .ctl_ingest_fill_grant      (ctl_ingest_fill_grant),
+      .ingest_ctl_fill_done       (ingest_ctl_fill_done),
+      .ingest_ctl_fill_summary    (ingest_ctl_fill_summary),
+      .ingest_store_cell_en       (ingest_store_cell_en),
+      .ingest_store_cell_we       (ingest_store_cell_we),
+      .ingest_store_cell_ctx      (ingest_store_cell_ctx),
+      .ingest_store_cell_bank     (ingest_store_cell_bank),
+      .ingest_store_cell_addr     (ingest_store_cell_addr),
+      .ingest_store_cell_wdata    (ingest_store_cell_wdata),
+      .ingest_store_row_en        (ingest_store_row_en),
+      .ingest_store_row_ctx       (ingest_store_row_ctx),
+      .ingest_store_row_addr      (ingest_store_row_addr),
+      .ingest_store_row_wdata     (ingest_store_row_wdata),
+      .ingest_hitbuf_ptr_en       (ingest_hitbuf_ptr_en),
+      .ingest_hitbuf_ptr_ctx      (ingest_hitbuf_ptr_ctx),
+      .ingest_hitbuf_ptr_addr     (ingest_hitbuf_ptr_addr),
+      .ingest_hitbuf_ptr_wdata    (ingest_hitbuf_ptr_wdata),
+      .ingest_hitbuf_word_en      (ingest_hitbuf_word_en),
+      .ingest_hitbuf_word_addr    (ingest_hitbuf_word_addr),
+      .ingest_hitbuf_word_wdata   (ingest_hitbuf_word_wdata),
+      .ingest_pend_set_en         (ingest_pend_set_en),
+      .ingest_pend_set_hit        (ingest_pend_set_hit),
+      .store_cell_rdata           (store_cell_rdata)
   );
 
   // cell banks and hit tables
@@ -217,7 +216,7 @@ module hrl_top
     );
   end
 
-  // payload slots and pointer tables
+  // payload segments and pointer tables
   if (BUILD == BUILD_F) begin : g_hitbuf
     hrl_hitbuf u_hitbuf (
         .clk                     (clk),
@@ -227,7 +226,6 @@ module hrl_top
         .ingest_hitbuf_ptr_addr  (ingest_hitbuf_ptr_addr),
         .ingest_hitbuf_ptr_wdata (ingest_hitbuf_ptr_wdata),
         .ingest_hitbuf_word_en   (ingest_hitbuf_word_en),
-        .ingest_hitbuf_word_slot (ingest_hitbuf_word_slot),
         .ingest_hitbuf_word_addr (ingest_hitbuf_word_addr),
         .ingest_hitbuf_word_wdata(ingest_hitbuf_word_wdata),
         .walk_store_row_en       (walk_store_row_en),
@@ -235,7 +233,6 @@ module hrl_top
         .walk_store_row_addr     (walk_store_row_addr),
         .hitbuf_walk_ptr_rdata   (hitbuf_walk_ptr_rdata),
         .emit_hitbuf_word_en     (emit_hitbuf_word_en),
-        .emit_hitbuf_word_slot   (emit_hitbuf_word_slot),
         .emit_hitbuf_word_addr   (emit_hitbuf_word_addr),
         .hitbuf_emit_word_rdata  (hitbuf_emit_word_rdata)
     );
@@ -251,11 +248,9 @@ module hrl_top
             ingest_hitbuf_ptr_addr,
             ingest_hitbuf_ptr_wdata,
             ingest_hitbuf_word_en,
-            ingest_hitbuf_word_slot,
             ingest_hitbuf_word_addr,
             ingest_hitbuf_word_wdata,
             emit_hitbuf_word_en,
-            emit_hitbuf_word_slot,
             emit_hitbuf_word_addr
         };
     assign hitbuf_walk_ptr_rdata = '0;
@@ -308,7 +303,6 @@ module hrl_top
       .walk_emit_hit             (walk_emit_hit),
       .walk_emit_frame_end       (walk_emit_frame_end),
       .emit_hitbuf_word_en       (emit_hitbuf_word_en),
-      .emit_hitbuf_word_slot     (emit_hitbuf_word_slot),
       .emit_hitbuf_word_addr     (emit_hitbuf_word_addr),
       .hitbuf_emit_word_rdata    (hitbuf_emit_word_rdata),
       .m_axis_tdata              (m_axis_tdata),
@@ -316,8 +310,8 @@ module hrl_top
       .m_axis_tready             (m_axis_tready),
       .m_axis_tlast              (m_axis_tlast),
       .emit_ctl_frame_done       (emit_ctl_frame_done),
-      .emit_ctl_frame_ebuf       (emit_ctl_frame_ebuf),
-      .emit_ctl_frame_slot       (emit_ctl_frame_slot),
+      .emit_ctl_frame_hits       (emit_ctl_frame_hits),
+      .emit_ctl_frame_segments   (emit_ctl_frame_segments),
       .emit_ctl_cluster_sent     (emit_ctl_cluster_sent),
       .emit_ctl_cluster_collision(emit_ctl_cluster_collision)
   );
@@ -326,46 +320,47 @@ module hrl_top
   hrl_ctl #(
       .BUILD(BUILD)
   ) u_ctl (
-      .clk                       (clk),
-      .rst_n                     (rst_sync_n),
-      .rst_sync_ready            (rst_sync_ready),
-      .ctl_ingest_enable         (ctl_ingest_enable),
-      .ctl_ingest_cfg            (ctl_ingest_cfg),
-      .ctl_ingest_slot_free      (ctl_ingest_slot_free),
-      .ingest_ctl_frame_start    (ingest_ctl_frame_start),
-      .ingest_ctl_frame_in       (ingest_ctl_frame_in),
-      .ingest_ctl_fill_req       (ingest_ctl_fill_req),
-      .ctl_ingest_fill_grant     (ctl_ingest_fill_grant),
-      .ingest_ctl_fill_done      (ingest_ctl_fill_done),
-      .ingest_ctl_fill_summary   (ingest_ctl_fill_summary),
-      .store_ctl_init_busy       (store_ctl_init_busy),
-      .ctl_store_scrub_start     (ctl_store_scrub_start),
-      .ctl_store_scrub_ctx       (ctl_store_scrub_ctx),
-      .ctl_store_scrub_hits      (ctl_store_scrub_hits),
-      .store_ctl_scrub_done      (store_ctl_scrub_done),
-      .ctl_pend_clear_all        (ctl_pend_clear_all),
-      .ctl_pend_gate_en          (ctl_pend_gate_en),
-      .ctl_walk_frame_valid      (ctl_walk_frame_valid),
-      .ctl_walk_frame            (ctl_walk_frame),
-      .walk_ctl_frame_take       (walk_ctl_frame_take),
-      .walk_ctl_release          (walk_ctl_release),
-      .walk_ctl_release_ctx      (walk_ctl_release_ctx),
-      .walk_ctl_active           (walk_ctl_active),
-      .emit_ctl_frame_done       (emit_ctl_frame_done),
-      .emit_ctl_frame_ebuf       (emit_ctl_frame_ebuf),
-      .emit_ctl_frame_slot       (emit_ctl_frame_slot),
-      .emit_ctl_cluster_sent     (emit_ctl_cluster_sent),
-      .emit_ctl_cluster_collision(emit_ctl_cluster_collision),
-      .psel                      (psel),
-      .penable                   (penable),
-      .pwrite                    (pwrite),
-      .paddr                     (paddr),
-      .pwdata                    (pwdata),
-      .pstrb                     (pstrb),
-      .pprot                     (pprot),
-      .prdata                    (prdata),
-      .pready                    (pready),
-      .pslverr                   (pslverr)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .rst_sync_ready             (rst_sync_ready),
+      .ctl_ingest_enable          (ctl_ingest_enable),
+      .ctl_ingest_cfg             (ctl_ingest_cfg),
+      .ctl_ingest_payload_free    (ctl_ingest_payload_free),
+      .ctl_ingest_payload_segments(ctl_ingest_payload_segments),
+      .ingest_ctl_payload_busy    (ingest_ctl_payload_busy),
+      .ingest_ctl_frame_in        (ingest_ctl_frame_in),
+      .ingest_ctl_fill_req        (ingest_ctl_fill_req),
+      .ctl_ingest_fill_grant      (ctl_ingest_fill_grant),
+      .ingest_ctl_fill_done       (ingest_ctl_fill_done),
+      .ingest_ctl_fill_summary    (ingest_ctl_fill_summary),
+      .store_ctl_init_busy        (store_ctl_init_busy),
+      .ctl_store_scrub_start      (ctl_store_scrub_start),
+      .ctl_store_scrub_ctx        (ctl_store_scrub_ctx),
+      .ctl_store_scrub_hits       (ctl_store_scrub_hits),
+      .store_ctl_scrub_done       (store_ctl_scrub_done),
+      .ctl_pend_clear_all         (ctl_pend_clear_all),
+      .ctl_pend_gate_en           (ctl_pend_gate_en),
+      .ctl_walk_frame_valid       (ctl_walk_frame_valid),
+      .ctl_walk_frame             (ctl_walk_frame),
+      .walk_ctl_frame_take        (walk_ctl_frame_take),
+      .walk_ctl_release           (walk_ctl_release),
+      .walk_ctl_release_ctx       (walk_ctl_release_ctx),
+      .walk_ctl_active            (walk_ctl_active),
+      .emit_ctl_frame_done        (emit_ctl_frame_done),
+      .emit_ctl_frame_hits        (emit_ctl_frame_hits),
+      .emit_ctl_frame_segments    (emit_ctl_frame_segments),
+      .emit_ctl_cluster_sent      (emit_ctl_cluster_sent),
+      .emit_ctl_cluster_collision (emit_ctl_cluster_collision),
+      .psel                       (psel),
+      .penable                    (penable),
+      .pwrite                     (pwrite),
+      .paddr                      (paddr),
+      .pwdata                     (pwdata),
+      .pstrb                      (pstrb),
+      .pprot                      (pprot),
+      .prdata                     (prdata),
+      .pready                     (pready),
+      .pslverr                    (pslverr)
   );
 
 endmodule

@@ -8,15 +8,16 @@ module hrl_ctl_checker
 
     // verilator lint_off UNUSEDSIGNAL
     // the checker binds to every port of hrl_ctl and uses only some of them
-    input logic          ctl_ingest_enable,
-    input ctrl_cfg_t     ctl_ingest_cfg,
-    input logic          ctl_ingest_slot_free,
-    input logic          ingest_ctl_frame_start,
-    input logic          ingest_ctl_frame_in,
-    input logic          ingest_ctl_fill_req,
-    input logic          ctl_ingest_fill_grant,
-    input logic          ingest_ctl_fill_done,
-    input fill_summary_t ingest_ctl_fill_summary,
+    input logic                                 ctl_ingest_enable,
+    input ctrl_cfg_t                            ctl_ingest_cfg,
+    input logic                                 ctl_ingest_payload_free,
+    input logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments,
+    input logic                                 ingest_ctl_payload_busy,
+    input logic                                 ingest_ctl_frame_in,
+    input logic                                 ingest_ctl_fill_req,
+    input logic                                 ctl_ingest_fill_grant,
+    input logic                                 ingest_ctl_fill_done,
+    input fill_summary_t                        ingest_ctl_fill_summary,
 
     input logic                   store_ctl_init_busy,
     input logic                   ctl_store_scrub_start,
@@ -26,17 +27,17 @@ module hrl_ctl_checker
     input logic [    NUM_CTX-1:0] ctl_pend_clear_all,
     input logic [    NUM_CTX-1:0] ctl_pend_gate_en,
 
-    input logic                     ctl_walk_frame_valid,
-    input frame_desc_t              ctl_walk_frame,
-    input logic                     walk_ctl_frame_take,
-    input logic                     walk_ctl_release,
-    input logic                     walk_ctl_release_ctx,
-    input logic                     walk_ctl_active,
-    input logic                     emit_ctl_frame_done,
-    input logic                     emit_ctl_frame_ebuf,
-    input logic        [SLOT_W-1:0] emit_ctl_frame_slot,
-    input logic                     emit_ctl_cluster_sent,
-    input logic                     emit_ctl_cluster_collision,
+    input logic                               ctl_walk_frame_valid,
+    input frame_desc_t                        ctl_walk_frame,
+    input logic                               walk_ctl_frame_take,
+    input logic                               walk_ctl_release,
+    input logic                               walk_ctl_release_ctx,
+    input logic                               walk_ctl_active,
+    input logic                               emit_ctl_frame_done,
+    input logic        [     HIT_COUNT_W-1:0] emit_ctl_frame_hits,
+    input logic        [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments,
+    input logic                               emit_ctl_cluster_sent,
+    input logic                               emit_ctl_cluster_collision,
 
     input logic                  psel,
     input logic                  penable,
@@ -51,17 +52,25 @@ module hrl_ctl_checker
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned SETTLE_CYCLES = ENCODER_LATENCY + 1;
+  // ingest reports the end of fill in the cycle after the last commit write, and a frame offered
+  // in cycle t has its first walk slot in cycle t + 2
+  localparam int unsigned FILL_DONE_CYCLES = 1;
+  localparam int unsigned OFFER_CYCLES = 2;
+  localparam int unsigned SETTLE_CYCLES = COMMIT_WALK_CYCLES - FILL_DONE_CYCLES - OFFER_CYCLES - 1;
   localparam int unsigned CYCLE_W = 32;
-  localparam bit HAS_SLOTS = (BUILD == BUILD_F);
+  localparam bit HAS_PAYLOAD = (BUILD == BUILD_F);
+
+  typedef struct {
+    int unsigned                 hits;
+    logic [FRAME_SEGMENTS_W-1:0] segments;
+  } emit_frame_t;
 
   // reference sequencing, kept from the interface events alone
   logic [CYCLE_W-1:0] fills_done;
   logic [CYCLE_W-1:0] frames_taken;
   logic [CYCLE_W-1:0] frames_emitted;
-  logic [SLOT_W-1:0] take_slot;
-  logic [SLOT_W-1:0] emit_slot;
-  logic [SLOT_W-1:0] parse_slot;
+  emit_frame_t in_emission[$];
+  int unsigned reserved_hits;
   logic fill_open;
   logic scrub_open;
   logic scrub_open_ctx;
@@ -69,11 +78,6 @@ module hrl_ctl_checker
   logic [NUM_CTX-1:0] ctx_filled;
   logic [NUM_CTX-1:0] ctx_walking;
   logic [NUM_CTX-1:0] ctx_scrub_due;
-  logic [NUM_EBUF-1:0] ebuf_held;
-  // verilator lint_off UNUSEDSIGNAL
-  // the S build has no payload slots to check
-  logic [NUM_SLOTS-1:0] slot_held;
-  // verilator lint_on UNUSEDSIGNAL
   fill_summary_t ctx_summary[NUM_CTX];
   logic [CYCLE_W-1:0] ctx_settled[NUM_CTX];
   logic [CYCLE_W-1:0] ctx_walk_cycles[NUM_CTX];
@@ -91,18 +95,39 @@ module hrl_ctl_checker
   logic prior_release;
   logic prior_release_ctx;
   frame_desc_t prior_frame;
+  logic prior_offer_due;
 
   logic fill_ctx;
   logic take_ctx;
   logic release_same_take;
   logic [CYCLE_W-1:0] release_cycles;
   logic [HIT_COUNT_W-1:0] expected_hits;
+  logic ring_room;
+  logic offer_due;
+  logic done_in_order;
 
   assign fill_ctx = fills_done[0];
   assign take_ctx = frames_taken[0];
   assign release_same_take = walk_ctl_frame_take && (take_ctx == walk_ctl_release_ctx);
   assign release_cycles = release_same_take ? '0 : ctx_walk_cycles[walk_ctl_release_ctx];
   assign expected_hits = ctx_summary[take_ctx].abort ? '0 : ctx_summary[take_ctx].committed;
+
+  // a frame of n hits holds 2n id stack entries (F) and n records until its frame record has left
+  always_comb begin
+    ring_room = (reserved_hits + 32'(expected_hits) <= RECORD_RING_DEPTH)
+        && (in_emission.size() < EMIT_FRAMES);
+    if (HAS_PAYLOAD) begin
+      ring_room = ring_room && (2 * (reserved_hits + 32'(expected_hits)) <= STACK_RING_DEPTH);
+    end
+    done_in_order = (in_emission.size() != 0)
+        && (emit_ctl_frame_hits == HIT_COUNT_W'(in_emission[0].hits))
+        && (!HAS_PAYLOAD || (emit_ctl_frame_segments == in_emission[0].segments));
+  end
+
+  // once the next frame has settled and the rings have room, it must be offered in the next cycle
+  assign offer_due = ctx_held[take_ctx] && ctx_filled[take_ctx] && !ctx_walking[take_ctx]
+      && !ctx_scrub_due[take_ctx] && (ctx_settled[take_ctx] >= CYCLE_W'(SETTLE_CYCLES - 1))
+      && ring_room && !walk_ctl_frame_take;
 
   // clocked properties start one cycle after reset so that rst_n stays a pure asynchronous net.
   // The reference state can start random and, without a falling reset edge at time zero, is only
@@ -130,6 +155,7 @@ module hrl_ctl_checker
       prior_release <= 1'b0;
       prior_release_ctx <= 1'b0;
       prior_frame <= '0;
+      prior_offer_due <= 1'b0;
     end else begin
       prior_fill_req  <= ingest_ctl_fill_req;
       prior_clear_all <= '0;
@@ -140,21 +166,17 @@ module hrl_ctl_checker
       prior_release <= walk_ctl_release;
       prior_release_ctx <= walk_ctl_release_ctx;
       prior_frame <= ctl_walk_frame;
+      prior_offer_due <= offer_due;
     end
   end
-
-  function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] slot);
-    return (slot == SLOT_W'(NUM_SLOTS - 1)) ? '0 : slot + 1'b1;
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fills_done <= '0;
       frames_taken <= '0;
       frames_emitted <= '0;
-      take_slot <= '0;
-      emit_slot <= '0;
-      parse_slot <= '0;
+      in_emission.delete();
+      reserved_hits <= 0;
       fill_open <= 1'b0;
       scrub_open <= 1'b0;
       scrub_open_ctx <= 1'b0;
@@ -162,8 +184,6 @@ module hrl_ctl_checker
       ctx_filled <= '0;
       ctx_walking <= '0;
       ctx_scrub_due <= '0;
-      ebuf_held <= '0;
-      slot_held <= '0;
       for (int x = 0; x < NUM_CTX; x++) begin
         ctx_summary[x] <= '0;
         ctx_settled[x] <= '0;
@@ -208,30 +228,30 @@ module hrl_ctl_checker
 
       // walk
       if (walk_ctl_frame_take) begin
+        emit_frame_t frame;
+        frame.hits = 32'(expected_hits);
+        frame.segments = ctx_summary[take_ctx].payload_segments;
+        in_emission.push_back(frame);
         frames_taken <= frames_taken + 1'b1;
-        take_slot <= slot_after(take_slot);
         ctx_filled[take_ctx] <= 1'b0;
         ctx_walking[take_ctx] <= 1'b1;
         ctx_walk_cycles[take_ctx] <= CYCLE_W'(1);
         ctx_walk_hits[take_ctx] <= expected_hits;
-        ebuf_held[take_ctx] <= 1'b1;
       end
       if (walk_ctl_release) begin
         ctx_walking[walk_ctl_release_ctx] <= 1'b0;
         ctx_held[walk_ctl_release_ctx] <= 1'b0;
       end
 
-      // emission and payload slots
-      if (ingest_ctl_frame_start) begin
-        parse_slot <= slot_after(parse_slot);
-        slot_held[parse_slot] <= 1'b1;
-      end
+      // emission
       if (emit_ctl_frame_done) begin
         frames_emitted <= frames_emitted + 1'b1;
-        emit_slot <= slot_after(emit_slot);
-        ebuf_held[emit_ctl_frame_ebuf] <= 1'b0;
-        slot_held[emit_ctl_frame_slot] <= 1'b0;
+        if (in_emission.size() != 0) begin
+          void'(in_emission.pop_front());
+        end
       end
+      reserved_hits <= reserved_hits + (walk_ctl_frame_take ? 32'(expected_hits) : 0)
+          - (emit_ctl_frame_done ? 32'(emit_ctl_frame_hits) : 0);
     end
   end
 
@@ -296,8 +316,9 @@ module hrl_ctl_checker
   assert_take_in_order :
   assert property (@(posedge clk) disable iff (!checks_on)
       ctl_walk_frame_valid |-> (ctl_walk_frame.frame_seq == frames_taken[SEQ_W-1:0])
-      && (ctl_walk_frame.ctx == take_ctx) && (ctl_walk_frame.ebuf == take_ctx)
-      && (ctl_walk_frame.slot == (HAS_SLOTS ? take_slot : '0)));
+      && (ctl_walk_frame.ctx == take_ctx)
+      && (ctl_walk_frame.payload_segments
+          == (HAS_PAYLOAD ? ctx_summary[take_ctx].payload_segments : '0)));
 
   assert_take_filled :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -325,36 +346,32 @@ module hrl_ctl_checker
       walk_ctl_release |-> release_cycles == CYCLE_W'(WALK_SLOT_CYCLES) * CYCLE_W'(
       release_same_take ? expected_hits : ctx_walk_hits[walk_ctl_release_ctx]));
 
-  // emission buffers and payload slots
-  assert_ebuf_free_at_take :
+  // rings, frame queue and payload segments
+  assert_ring_room_at_offer :
+  assert property (@(posedge clk) disable iff (!checks_on) ctl_walk_frame_valid |-> ring_room);
+
+  assert_offer_when_ready :
   assert property (@(posedge clk) disable iff (!checks_on)
-      ctl_walk_frame_valid |-> !ebuf_held[take_ctx]);
+      prior_offer_due |-> ctl_walk_frame_valid);
 
   assert_emit_in_order :
   assert property (@(posedge clk) disable iff (!checks_on)
-      emit_ctl_frame_done |-> ebuf_held[emit_ctl_frame_ebuf]
-      && (emit_ctl_frame_ebuf == frames_emitted[0]) && (frames_emitted < frames_taken));
+      emit_ctl_frame_done |-> done_in_order && (frames_emitted < frames_taken));
 
-  if (HAS_SLOTS) begin : g_slots
-    cover_all_slots_held :
-    cover property (@(posedge clk) disable iff (!checks_on) slot_held == '1);
+  assert_reserve_within_rings :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (reserved_hits <= RECORD_RING_DEPTH) && (!HAS_PAYLOAD || (2 * reserved_hits <= STACK_RING_DEPTH))
+      && (in_emission.size() <= EMIT_FRAMES));
 
-    assert_slot_free_flag :
+  if (HAS_PAYLOAD) begin : g_payload
+    assert_payload_free :
     assert property (@(posedge clk) disable iff (!checks_on)
-        ctl_ingest_slot_free |-> !slot_held[parse_slot]);
-
-    assert_slot_free_at_start :
+        (ctl_ingest_payload_free == emit_ctl_frame_done)
+        && (!emit_ctl_frame_done || (ctl_ingest_payload_segments == emit_ctl_frame_segments)));
+  end else begin : g_no_payload
+    assert_payload_tied :
     assert property (@(posedge clk) disable iff (!checks_on)
-        ingest_ctl_frame_start |-> ctl_ingest_slot_free && !slot_held[parse_slot]);
-
-    assert_slot_emit_order :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        emit_ctl_frame_done |-> slot_held[emit_ctl_frame_slot]
-        && (emit_ctl_frame_slot == emit_slot));
-  end else begin : g_no_slots
-    assert_slot_tied :
-    assert property (@(posedge clk) disable iff (!checks_on)
-        ctl_ingest_slot_free && (ctl_walk_frame.slot == '0));
+        !ctl_ingest_payload_free && (ctl_walk_frame.payload_segments == '0));
   end
 
   // apb
@@ -394,8 +411,14 @@ module hrl_ctl_checker
   cover_scrub_queued :
   cover property (@(posedge clk) disable iff (!checks_on) ctx_scrub_due == '1);
 
-  cover_both_ebufs_held :
-  cover property (@(posedge clk) disable iff (!checks_on) ebuf_held == '1);
+  cover_ring_full :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      ctx_filled[take_ctx] && !ctx_walking[take_ctx] && (ctx_settled[take_ctx] > CYCLE_W'(SETTLE_CYCLES))
+      && (reserved_hits + 32'(expected_hits) > RECORD_RING_DEPTH
+          || 2 * (reserved_hits + 32'(expected_hits)) > STACK_RING_DEPTH));
+
+  cover_frame_queue_full :
+  cover property (@(posedge clk) disable iff (!checks_on) in_emission.size() == EMIT_FRAMES);
 
 endmodule
 

@@ -8,116 +8,210 @@ module hrl_emit_checker
     parameter build_e BUILD = BUILD_F,
     parameter int unsigned OUT_W = AXIS_OUT_F_W
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        walk_emit_frame_start,
-    input logic                                        walk_emit_frame_ebuf,
-    input logic                                        walk_emit_hit_valid,
-    input logic                                        walk_emit_hit_entry,
-    input logic                                        walk_emit_hit_second,
-    input logic                                        walk_emit_hit_end_first,
-    input logic                                        walk_emit_hit_second_follows,
-    input logic                                        walk_emit_hit_end_cluster,
-    input logic                                        walk_emit_frame_end,
-    input logic [           OUT_W-1:0]                 m_axis_tdata,
-    input logic                                        m_axis_tvalid,
-    input logic                                        m_axis_tready,
-    input logic                                        m_axis_tlast,
-    input logic                                        emit_ctl_frame_done,
-    input logic                                        emit_ctl_cluster_sent,
-    input logic                                        stack_idstack_we,
-    input logic                                        stack_idstack_ebuf,
-    input logic [    STACK_ADDR_W-1:0]                 stack_idstack_addr,
-    input logic                                        read_idstack_req,
-    input logic                                        read_idstack_ebuf,
-    input logic [    STACK_ADDR_W-1:0]                 read_idstack_addr,
-    input logic                                        idstack_read_grant,
-    input logic                                        stack_record_we,
-    input logic                                        stack_record_ebuf,
-    input logic [           HIT_W-1:0]                 stack_record_addr,
-    input logic                                        read_record_req,
-    input logic                                        read_record_ebuf,
-    input logic [           HIT_W-1:0]                 read_record_addr,
-    input logic                                        record_read_grant,
-    input logic                                        item_push,
-    input logic                                        item_pop,
-    input logic                                        item_full,
-    input logic                                        item_empty,
-    input logic                                        record_push,
-    input logic                                        record_pop,
-    input logic                                        record_full,
-    input logic                                        record_empty,
-    input logic                                        side_push,
-    input logic                                        side_pop,
-    input logic                                        side_full,
-    input logic                                        side_empty,
-    input logic                                        skid_push,
-    input logic                                        skid_pop,
-    input logic                                        skid_full,
-    input logic                                        skid_empty,
-    input logic                                        div_in_valid,
-    input logic [                 1:0][DIVIDEND_W-1:0] div_in_dividend,
-    input logic [CLUSTER_CHARGE_W-1:0]                 div_in_divisor,
-    input logic                                        div_charge_zero,
-    input logic                                        div_out_valid,
-    input logic [                 1:0][QUOTIENT_W-1:0] div_out_quotient
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          walk_emit_frame_start,
+    input logic [       HIT_COUNT_W-1:0]                 walk_emit_frame_hits,
+    input logic [  FRAME_SEGMENTS_W-1:0]                 walk_emit_frame_segments,
+    input logic                                          walk_emit_hit_valid,
+    input logic                                          walk_emit_hit_entry,
+    input logic                                          walk_emit_hit_second,
+    input logic                                          walk_emit_hit_end_first,
+    input logic                                          walk_emit_hit_second_follows,
+    input logic                                          walk_emit_hit_end_cluster,
+    input logic                                          walk_emit_frame_end,
+    input logic [             OUT_W-1:0]                 m_axis_tdata,
+    input logic                                          m_axis_tvalid,
+    input logic                                          m_axis_tready,
+    input logic                                          m_axis_tlast,
+    input logic                                          emit_ctl_frame_done,
+    input logic [       HIT_COUNT_W-1:0]                 emit_ctl_frame_hits,
+    input logic [  FRAME_SEGMENTS_W-1:0]                 emit_ctl_frame_segments,
+    input logic                                          emit_ctl_cluster_sent,
+    input logic                                          stack_idstack_we,
+    input logic [ STACK_RING_ADDR_W-1:0]                 stack_idstack_addr,
+    input logic                                          read_idstack_req,
+    input logic [ STACK_RING_ADDR_W-1:0]                 read_idstack_addr,
+    input logic                                          idstack_read_grant,
+    input logic                                          stack_record_we,
+    input logic [RECORD_RING_ADDR_W-1:0]                 stack_record_addr,
+    input logic                                          read_record_req,
+    input logic [RECORD_RING_ADDR_W-1:0]                 read_record_addr,
+    input logic                                          record_read_grant,
+    input logic                                          frames_push,
+    input logic                                          frames_pop,
+    input logic                                          frames_head_valid,
+    input logic                                          frames_ram_write,
+    input logic                                          item_push,
+    input logic                                          item_pop,
+    input logic                                          item_full,
+    input logic                                          item_empty,
+    input logic                                          record_push,
+    input logic                                          record_pop,
+    input logic                                          record_full,
+    input logic                                          record_empty,
+    input logic                                          side_push,
+    input logic                                          side_pop,
+    input logic                                          side_full,
+    input logic                                          side_empty,
+    input logic                                          skid_push,
+    input logic                                          skid_pop,
+    input logic                                          skid_full,
+    input logic                                          skid_empty,
+    input logic                                          div_in_valid,
+    input logic [                   1:0][DIVIDEND_W-1:0] div_in_dividend,
+    input logic [  CLUSTER_CHARGE_W-1:0]                 div_in_divisor,
+    input logic                                          div_charge_zero,
+    input logic                                          div_out_valid,
+    input logic [                   1:0][QUOTIENT_W-1:0] div_out_quotient
 );
 
   localparam int unsigned GAP_W = 3;
+  localparam int unsigned STACK_RING_HITS = STACK_RING_DEPTH / 2;
+  localparam int unsigned RING_HITS = ((BUILD == BUILD_F) && (STACK_RING_HITS < RECORD_RING_DEPTH))
+      ? STACK_RING_HITS : RECORD_RING_DEPTH;
+  localparam int NO_FRAME = -1;
 
-  logic [   NUM_EBUF-1:0][STACK_DEPTH-1:0] idstack_written;
-  logic [   NUM_EBUF-1:0][   MAX_HITS-1:0] record_written;
-  logic [FRAME_TAG_W-1:0]                  frames_ended;
-  logic                                    frame_open;
-  logic [FRAME_TAG_W-1:0]                  frames_started;
-  logic [      GAP_W-1:0]                  hit_gap;
-  logic                                    idstack_read;
-  logic                                    cluster_open;
-  logic                                    first_open;
-  logic                                    second_expected;
-  logic                                    record_read;
+  typedef struct {
+    int unsigned                 hits;
+    logic [FRAME_SEGMENTS_W-1:0] segments;
+  } frame_t;
 
-  assign frame_open   = (frames_started != frames_ended) || walk_emit_frame_start;
+  // reference frame order, counted from the interface events
+  int                      frames_started;
+  int                      frames_ended;
+  int                      frames_done;
+  int                      frames_read;
+  int                      frames_queued;
+  int unsigned             reserved_hits;
+  int unsigned             frame_entries;
+  frame_t                  frames_in_emit     [                $];
+
+  // every ring entry remembers the frame that wrote it last
+  int                      stack_owner        [ STACK_RING_DEPTH];
+  int                      record_owner       [RECORD_RING_DEPTH];
+  int                      cluster_frames     [                $];
+  int                      record_frames      [                $];
+  int                      record_reader;
+
+  logic        [GAP_W-1:0] hit_gap;
+  logic                    idstack_read;
+  logic                    record_read;
+  logic                    cluster_open;
+  logic                    first_open;
+  logic                    second_expected;
+  logic                    frame_open;
+  logic                    idstack_read_ok;
+  logic                    idstack_write_ok;
+  logic                    record_read_ok;
+  logic                    record_write_ok;
+  logic                    done_in_order;
+  logic                    entries_in_reserve;
+
   assign idstack_read = read_idstack_req && idstack_read_grant;
   assign record_read  = read_record_req && record_read_grant;
+  assign frame_open   = (frames_started != frames_ended) || walk_emit_frame_start;
 
-  // shadow of the written entries
+  // An entry may be written once the frame that wrote it before has left, and read only by the
+  // frame that wrote it. Records are read in the order they are written.
+  always_comb begin
+    idstack_write_ok = stack_owner[stack_idstack_addr] < frames_done;
+    idstack_read_ok = stack_owner[read_idstack_addr] == frames_read;
+    record_write_ok = (record_owner[stack_record_addr] < frames_done)
+        && (cluster_frames.size() != 0);
+    record_reader = (record_frames.size() != 0) ? record_frames[0] : NO_FRAME;
+    record_read_ok = (record_owner[read_record_addr] == record_reader) && (record_reader >= 0);
+    done_in_order = (frames_in_emit.size() != 0)
+        && (emit_ctl_frame_hits == HIT_COUNT_W'(frames_in_emit[0].hits))
+        && ((BUILD == BUILD_S) || (emit_ctl_frame_segments == frames_in_emit[0].segments));
+    entries_in_reserve = frame_entries < 2 * walk_hits_of_current();
+  end
+
+  function automatic int unsigned walk_hits_of_current();
+    return (frames_in_emit.size() != 0) ? frames_in_emit[frames_in_emit.size()-1].hits : 0;
+  endfunction
+
+  // reference state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idstack_written <= '0;
-      record_written  <= '0;
+      frames_started <= 0;
+      frames_ended   <= 0;
+      frames_done    <= 0;
+      frames_read    <= 0;
+      frames_queued  <= 0;
+      reserved_hits  <= 0;
+      frame_entries  <= 0;
+      frames_in_emit.delete();
+      cluster_frames.delete();
+      record_frames.delete();
+      for (int entry = 0; entry < STACK_RING_DEPTH; entry++) begin
+        stack_owner[entry] <= NO_FRAME;
+      end
+      for (int entry = 0; entry < RECORD_RING_DEPTH; entry++) begin
+        record_owner[entry] <= NO_FRAME;
+      end
     end else begin
       if (walk_emit_frame_start) begin
-        idstack_written[walk_emit_frame_ebuf] <= '0;
-        record_written[walk_emit_frame_ebuf]  <= '0;
+        frame_t frame;
+        frame.hits = 32'(walk_emit_frame_hits);
+        frame.segments = walk_emit_frame_segments;
+        frames_in_emit.push_back(frame);
+        frames_started <= frames_started + 1;
+        frame_entries  <= 0;
       end
+      if (walk_emit_frame_end) begin
+        frames_ended <= frames_ended + 1;
+      end
+      if (walk_emit_hit_valid && walk_emit_hit_entry) begin
+        cluster_frames.push_back(frames_started - 1);
+      end
+
       if (stack_idstack_we) begin
-        idstack_written[stack_idstack_ebuf][stack_idstack_addr] <= 1'b1;
+        stack_owner[stack_idstack_addr] <= frames_started - 1;
+        if (!walk_emit_frame_start) begin
+          frame_entries <= frame_entries + 1;
+        end
       end
-      if (stack_record_we) begin
-        record_written[stack_record_ebuf][stack_record_addr] <= 1'b1;
+      if (stack_record_we && (cluster_frames.size() != 0)) begin
+        record_owner[stack_record_addr] <= cluster_frames[0];
+        record_frames.push_back(cluster_frames[0]);
+        void'(cluster_frames.pop_front());
+      end
+      if (record_read && (record_frames.size() != 0)) begin
+        void'(record_frames.pop_front());
+      end
+
+      if (frames_push) begin
+        frames_queued <= frames_queued + 1;
+      end
+      if (frames_pop) begin
+        frames_read <= frames_read + 1;
+      end
+      if (emit_ctl_frame_done) begin
+        frames_done <= frames_done + 1;
+        if (frames_in_emit.size() != 0) begin
+          void'(frames_in_emit.pop_front());
+        end
+      end
+
+      if (walk_emit_frame_start && !emit_ctl_frame_done) begin
+        reserved_hits <= reserved_hits + 32'(walk_emit_frame_hits);
+      end else if (!walk_emit_frame_start && emit_ctl_frame_done) begin
+        reserved_hits <= reserved_hits - 32'(emit_ctl_frame_hits);
+      end else if (walk_emit_frame_start && emit_ctl_frame_done) begin
+        reserved_hits <= reserved_hits + 32'(walk_emit_frame_hits) - 32'(emit_ctl_frame_hits);
       end
     end
   end
 
-  // walk event spacing and frame order
+  // walk event spacing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frames_ended   <= '0;
-      frames_started <= '0;
-      hit_gap        <= '1;
-    end else begin
-      if (walk_emit_frame_start) begin
-        frames_started <= frames_started + 1'b1;
-      end
-      if (walk_emit_hit_valid) begin
-        hit_gap <= '0;
-      end else if (hit_gap != '1) begin
-        hit_gap <= hit_gap + 1'b1;
-      end
-      if (walk_emit_frame_end) begin
-        frames_ended <= frames_ended + 1'b1;
-      end
+      hit_gap <= '1;
+    end else if (walk_emit_hit_valid) begin
+      hit_gap <= '0;
+    end else if (hit_gap != '1) begin
+      hit_gap <= hit_gap + 1'b1;
     end
   end
 
@@ -168,19 +262,63 @@ module hrl_emit_checker
   else $error("emit: hit events closer than one walk slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_emit_hit_valid |-> frames_started != frames_ended)
-  else $error("emit: hit outside a frame or in the cycle its frame starts");
+    walk_emit_hit_valid |-> frames_started != frames_ended && !walk_emit_frame_end)
+  else $error("emit: hit outside a frame or in the cycle its frame starts or ends");
 
   assert property (@(posedge clk) disable iff (!rst_n) walk_emit_frame_end |-> frame_open)
   else $error("emit: frame end outside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_emit_frame_start |-> walk_emit_frame_ebuf == frames_started[0])
-  else $error("emit: frame started on the wrong emission buffer");
+    walk_emit_frame_start |-> frames_started == frames_ended)
+  else $error("emit: frame started while another is walked");
+
+  // rings and frame queue, against the reservations of the frames in emission
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_hits <= RING_HITS)
+  else $error("emit: ring reservations of %0d hits exceed the rings", reserved_hits);
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_started - frames_done <= EMIT_FRAMES)
+  else $error("emit: more than EMIT_FRAMES frames between walk start and end of emission");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_queued - frames_read <= EMIT_FRAMES)
+  else $error("emit: frame queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_pop |-> frames_head_valid)
+  else $error("emit: frame queue underflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_head_valid |-> frames_queued > frames_read)
+  else $error("emit: frame queue shows a frame that was not pushed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_push |-> frames_ended > frames_queued)
+  else $error("emit: frame queued before its walk ended");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_pop |-> frames_read < frames_ended)
+  else $error("emit: frame left the queue before its walk ended");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_emit_frame_start |-> FRAME_TAG_W'(frames_started - frames_ended) < FRAME_TAG_W'(2))
-  else $error("emit: frame started on a buffer still being walked");
+    emit_ctl_frame_done |-> done_in_order && frames_read > frames_done)
+  else $error("emit: frame done out of walk order or with the wrong hit or segment count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stack_idstack_we && !walk_emit_frame_start |-> entries_in_reserve)
+  else $error("emit: frame writes more id stack entries than it reserved");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stack_idstack_we |-> idstack_write_ok)
+  else
+    $error("emit: id stack entry %0d overwritten while its frame is emitted", stack_idstack_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n) idstack_read |-> idstack_read_ok)
+  else
+    $error(
+        "emit: id stack entry %0d read before the walk wrote it for frame %0d",
+        read_idstack_addr,
+        frames_read
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) stack_record_we |-> record_write_ok)
+  else $error("emit: record %0d overwritten while its frame is emitted", stack_record_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n) record_read |-> record_read_ok)
+  else $error("emit: record %0d read before it was written for its frame", read_record_addr);
 
   // output handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,15 +338,6 @@ module hrl_emit_checker
       m_axis_tvalid && m_axis_tready && !m_axis_tlast
   ))
   else $error("emit: cluster_sent without a taken beat");
-
-  // reads only of written entries
-  assert property (@(posedge clk) disable iff (!rst_n)
-    idstack_read |-> idstack_written[read_idstack_ebuf][read_idstack_addr])
-  else $error("emit: id stack read before it was written");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    record_read |-> record_written[read_record_ebuf][read_record_addr])
-  else $error("emit: record read before it was written");
 
   if (BUILD == BUILD_S) begin : g_no_idstack
     assert property (@(posedge clk) disable iff (!rst_n) !idstack_read && !stack_idstack_we)
@@ -274,6 +403,16 @@ module hrl_emit_checker
   record_wait_cover :
   cover property (@(posedge clk) disable iff (!rst_n) read_record_req && !record_read_grant);
 
+  record_wrap_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stack_record_we && stack_record_addr == RECORD_RING_ADDR_W'(RECORD_RING_DEPTH - 1));
+
+  frames_full_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) frames_started - frames_done == EMIT_FRAMES);
+
+  frames_ram_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) frames_ram_write);
+
   item_full_cover :
   cover property (@(posedge clk) disable iff (!rst_n) item_full);
 
@@ -289,6 +428,10 @@ module hrl_emit_checker
   if (BUILD == BUILD_F) begin : g_idstack_cover
     idstack_wait_cover :
     cover property (@(posedge clk) disable iff (!rst_n) read_idstack_req && !idstack_read_grant);
+
+    idstack_wrap_cover :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      stack_idstack_we && stack_idstack_addr == STACK_RING_ADDR_W'(STACK_RING_DEPTH - 1));
   end
 
 endmodule
@@ -300,7 +443,8 @@ bind hrl_emit hrl_emit_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .walk_emit_frame_start(walk_emit_frame_start),
-    .walk_emit_frame_ebuf(walk_emit_frame.ebuf),
+    .walk_emit_frame_hits(walk_emit_frame.hits),
+    .walk_emit_frame_segments(walk_emit_frame.payload_segments),
     .walk_emit_hit_valid(walk_emit_hit_valid),
     .walk_emit_hit_entry(walk_emit_hit.entry),
     .walk_emit_hit_second(walk_emit_hit.side == SIDE_SECOND),
@@ -313,21 +457,23 @@ bind hrl_emit hrl_emit_checker #(
     .m_axis_tready(m_axis_tready),
     .m_axis_tlast(m_axis_tlast),
     .emit_ctl_frame_done(emit_ctl_frame_done),
+    .emit_ctl_frame_hits(emit_ctl_frame_hits),
+    .emit_ctl_frame_segments(emit_ctl_frame_segments),
     .emit_ctl_cluster_sent(emit_ctl_cluster_sent),
     .stack_idstack_we(stack_idstack_we),
-    .stack_idstack_ebuf(stack_idstack_ebuf),
     .stack_idstack_addr(stack_idstack_addr),
     .read_idstack_req(read_idstack_req),
-    .read_idstack_ebuf(read_idstack_ebuf),
     .read_idstack_addr(read_idstack_addr),
     .idstack_read_grant(idstack_read_grant),
     .stack_record_we(stack_record_we),
-    .stack_record_ebuf(stack_record_ebuf),
     .stack_record_addr(stack_record_addr),
     .read_record_req(read_record_req),
-    .read_record_ebuf(read_record_ebuf),
     .read_record_addr(read_record_addr),
     .record_read_grant(record_read_grant),
+    .frames_push(stack_frames_push),
+    .frames_pop(read_frames_pop),
+    .frames_head_valid(frames_read_valid),
+    .frames_ram_write(u_frames.ram_write),
     .item_push(u_read.item_push),
     .item_pop(u_read.item_pop),
     .item_full(u_read.item_full),

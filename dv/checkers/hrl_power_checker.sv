@@ -1,5 +1,8 @@
 module hrl_power_checker
   import hrl_pkg::*;
+  import hrl_emit_pkg::STACK_BANKS;
+  import hrl_emit_pkg::STACK_BANK_DEPTH;
+  import hrl_emit_pkg::STACK_ENTRY_W;
 #(
     parameter build_e BUILD = BUILD_F
 ) (
@@ -9,8 +12,12 @@ module hrl_power_checker
     input logic ingest_ctl_fill_done,
     input logic walk_ctl_release,
     input logic [NUM_CTX-1:0] walk_pend_clear_en,
+    input logic ingest_hitbuf_word_en,
+    input payload_addr_t ingest_hitbuf_word_addr,
+    input logic ingest_hitbuf_ptr_en,
+    input logic ingest_hitbuf_ptr_ctx,
     input logic emit_hitbuf_word_en,
-    input logic [SLOT_W-1:0] emit_hitbuf_word_slot,
+    input payload_addr_t emit_hitbuf_word_addr,
     input logic walk_store_row_en,
     input logic walk_store_row_ctx
 );
@@ -19,6 +26,10 @@ module hrl_power_checker
   localparam int unsigned PEND_GROUP_W = 1 << PEND_BIT_IDX_W;
   localparam int unsigned PEND_GROUPS = MAX_HITS / PEND_GROUP_W;
   localparam int unsigned MACRO_DEPTH = 2048;
+
+  // The parse copies of the fill summary hold committed at zero, so synthesis keeps no flop for
+  // it. The payload segment count is added in build F only.
+  localparam int unsigned SUMMARY_KEPT_W = $bits(fill_summary_t) - HIT_COUNT_W - FRAME_SEGMENTS_W;
 
   int unsigned common_bits;
   longint unsigned common_loaded_sum;
@@ -116,17 +127,18 @@ module hrl_power_checker
 
   // parse, commit queue and commit
   task automatic add_ingest(inout int unsigned flops, inout int unsigned loaded);
-    add(flops, loaded, 4, 1'b1);
+    add(flops, loaded, 3, 1'b1);
+    add(flops, loaded, 1 + $bits(u_ingest.u_parse.word_data_s1) + 1, u_ingest.u_parse.input_fire);
     add(flops, loaded, $bits(u_ingest.u_parse.frame_cfg_s1),
         u_ingest.u_parse.input_fire && u_ingest.u_parse.input_first);
-    add(flops, loaded, $bits(u_ingest.u_parse.word_data_s1) + 1, u_ingest.u_parse.input_fire);
     add(flops, loaded, $bits(u_ingest.u_parse.parse_state_s1) + $bits(
         u_ingest.u_parse.samples_left_s1) + 3 + $bits(u_ingest.u_parse.frame_complete_s1) + $bits(
-        u_ingest.u_parse.frame_parsed_s1) + $bits(u_ingest.u_parse.frame_dropped_s1) + 3 + $bits(
-        u_ingest.u_parse.write_ptr_s1), u_ingest.u_parse.word_valid_s1);
-    add(flops, loaded, $bits(u_ingest.u_parse.hit_channel_s1) + $bits(u_ingest.u_parse.hit_bin_s1
-        ) + $bits(u_ingest.u_parse.hit_start_s1) + $bits(u_ingest.u_parse.hit_words_s1),
+        u_ingest.u_parse.frame_parsed_s1) + $bits(u_ingest.u_parse.frame_dropped_s1) + 3,
+        u_ingest.u_parse.word_valid_s1);
+    add(flops, loaded, $bits(u_ingest.u_parse.hit_channel_s1) + $bits(u_ingest.u_parse.hit_bin_s1),
         u_ingest.u_parse.header_load_s1);
+
+    // sums and peaks
     add(flops, loaded, 2, 1'b1);
     add(flops, loaded, $bits(u_ingest.u_parse.pair_sum_s2) + $bits(u_ingest.u_parse.pair_max_s2
         ) + 1, u_ingest.u_parse.sample_word_s1);
@@ -134,35 +146,47 @@ module hrl_power_checker
         ) + 1, u_ingest.u_parse.sample_valid_s2);
     add(flops, loaded, $bits(u_ingest.u_parse.charge_sum_s4) + $bits(u_ingest.u_parse.peak_max_s4),
         u_ingest.u_parse.sample_valid_s3);
+
+    // queue entry pipeline
     add(flops, loaded, 2, 1'b1);
     add(flops, loaded, 2, u_ingest.u_parse.push_s1);
     add(flops, loaded, 2, u_ingest.u_parse.push_s2);
-    add(flops, loaded, $bits(u_ingest.u_parse.number_s2) + $bits(u_ingest.u_parse.channel_s2
-        ) + $bits(u_ingest.u_parse.bin_s2) + $bits(u_ingest.u_parse.ptr_s2),
+    add(flops, loaded, $bits(u_ingest.u_parse.channel_s2) + $bits(u_ingest.u_parse.bin_s2),
         u_ingest.u_parse.hit_done_s1);
-    add(flops, loaded, $bits(u_ingest.u_parse.summary_s2),
-        u_ingest.u_parse.hit_done_s1 && u_ingest.u_parse.frame_end_s1);
-    add(flops, loaded, $bits(u_ingest.u_parse.number_s3) + $bits(u_ingest.u_parse.channel_s3
-        ) + $bits(u_ingest.u_parse.bin_s3) + $bits(u_ingest.u_parse.ptr_s3),
+    add(flops, loaded, SUMMARY_KEPT_W, u_ingest.u_parse.frame_end_s1);
+    add(flops, loaded, $bits(u_ingest.u_parse.channel_s3) + $bits(u_ingest.u_parse.bin_s3),
         u_ingest.u_parse.push_s2 && u_ingest.u_parse.hit_s2);
-    add(flops, loaded, $bits(u_ingest.u_parse.summary_s3),
-        u_ingest.u_parse.push_s2 && u_ingest.u_parse.frame_end_s2);
-    add(flops, loaded, 1, 1'b1);
+    add(flops, loaded, SUMMARY_KEPT_W, u_ingest.u_parse.push_s2 && u_ingest.u_parse.frame_end_s2);
+    add(flops, loaded, 1, u_ingest.u_parse.entry_load_s3 || u_ingest.u_parse.push_s4);
+    add(flops, loaded, 1, u_ingest.u_parse.end_hold_s3 || u_ingest.u_parse.end_held_s4);
+    add(flops, loaded, $bits(commit_entry_t) - $bits(payload_ptr_t),
+        u_ingest.u_parse.entry_load_s3);
+    add(flops, loaded, SUMMARY_KEPT_W, u_ingest.u_parse.end_hold_s3);
 
-    add(flops, loaded, $bits(u_ingest.u_queue.write_index) + $bits(u_ingest.u_queue.read_index
-        ) + $bits(u_ingest.u_queue.count), 1'b1);
-    add_fifo(flops, loaded, $bits(u_ingest.u_queue.entries), $size(u_ingest.u_queue.entries),
-             u_ingest.u_queue.push_en);
+    // commit queue, two head entries in front of two RAM banks
+    add(flops, loaded, $bits(u_ingest.u_queue.write_index), u_ingest.u_queue.ram_write);
+    add(flops, loaded, $bits(u_ingest.u_queue.read_index) + 1, u_ingest.u_queue.ram_read);
+    add(flops, loaded, 1, u_ingest.u_queue.ram_read || u_ingest.u_queue.read_s1);
+    add(flops, loaded, $bits(u_ingest.u_queue.head_count),
+        u_ingest.u_queue.pop_en || u_ingest.u_queue.fill_valid);
+    add(flops, loaded, $bits(u_ingest.u_queue.count),
+        u_ingest.u_queue.push_en != u_ingest.u_queue.pop_en);
+    add(flops, loaded, $bits(u_ingest.u_queue.push_data),
+        u_ingest.u_queue.head_shift || u_ingest.u_queue.fill_load[0]);
+    add(flops, loaded, $bits(u_ingest.u_queue.push_data), u_ingest.u_queue.fill_load[1]);
+    add_ram(flops, loaded, $bits(u_ingest.u_queue.push_data), COMMIT_QUEUE_DEPTH / 2,
+            u_ingest.u_queue.g_bank[0].u_bank.en, u_ingest.u_queue.g_bank[0].u_bank.we);
+    add_ram(flops, loaded, $bits(u_ingest.u_queue.push_data), COMMIT_QUEUE_DEPTH / 2,
+            u_ingest.u_queue.g_bank[1].u_bank.en, u_ingest.u_queue.g_bank[1].u_bank.we);
 
-    add(flops, loaded, 7, 1'b1);
+    // commit
+    add(flops, loaded, 3, 1'b1);
+    add(flops, loaded, 1, u_ingest.u_commit.ctl_ingest_fill_grant || u_ingest.u_commit.end_c0);
+    add(flops, loaded, 1, u_ingest.u_commit.end_c0);
     add(flops, loaded, $bits(u_ingest.u_commit.committed_c0), u_ingest.u_commit.commit_queue_pop);
-    add(flops, loaded, 1, u_ingest.u_commit.commit_queue_pop);
-    add(flops, loaded, $bits(u_ingest.u_commit.number_c1) + $bits(u_ingest.u_commit.row_c1) + $bits(
-        u_ingest.u_commit.bank_c1) + $bits(u_ingest.u_commit.addr_c1), u_ingest.u_commit.read_c0);
-    add(flops, loaded, $bits(u_ingest.u_commit.summary_c1),
-        u_ingest.u_commit.commit_queue_pop && u_ingest.u_commit.queue_commit_frame_end);
-    add(flops, loaded, $bits(u_ingest.u_commit.ingest_ctl_fill_summary),
-        u_ingest.u_commit.valid_c1 && u_ingest.u_commit.frame_end_c1);
+    add(flops, loaded, 1 + $bits(u_ingest.u_commit.number_c1) + $bits(u_ingest.u_commit.hit_c1),
+        u_ingest.u_commit.read_c0);
+    add(flops, loaded, $bits(fill_summary_t) - FRAME_SEGMENTS_W, u_ingest.u_commit.end_c0);
   endtask
 
   // walk
@@ -184,34 +208,34 @@ module hrl_power_checker
     add(flops, loaded, 5, 1'b1);
   endtask
 
-  // walk side of emit, divider and emitter
+  // walk side of emit, frame queue, divider and emitter
   task automatic add_emit(inout int unsigned flops, inout int unsigned loaded);
-    add(flops, loaded, $bits(u_emit.u_stack.walk_active) + 1 + $bits(u_emit.u_stack.frames_started),
-        1'b1);
-    add(flops, loaded, $bits(u_emit.u_stack.frame_desc), u_emit.u_stack.walk_emit_frame_start);
-    add(flops, loaded, $bits(u_emit.u_stack.walk_done), 1'b1);
-    add(flops, loaded, $bits(u_emit.u_stack.clusters),
-        u_emit.u_stack.walk_emit_frame_start || u_emit.u_stack.walk_emit_hit_valid);
-    add(flops, loaded, $bits(u_emit.u_stack.records_done),
-        u_emit.u_stack.walk_emit_frame_start || u_emit.u_stack.record_write_s4);
+    add(flops, loaded, $bits(u_emit.u_stack.frames_started), u_emit.u_stack.walk_emit_frame_start);
+    add(flops, loaded, $bits(u_emit.u_stack.frames_ended), u_emit.u_stack.walk_emit_frame_end);
+    add(flops, loaded, $bits(u_emit.u_stack.walk_desc), u_emit.u_stack.walk_emit_frame_start);
+    add(flops, loaded, $bits(u_emit.u_stack.walk_clusters),
+        u_emit.u_stack.walk_emit_frame_start
+        || (u_emit.u_stack.walk_emit_hit_valid && u_emit.u_stack.walk_emit_hit.entry));
+    add(flops, loaded, 1, u_emit.u_stack.walk_emit_frame_end || u_emit.u_stack.summary_push_s1);
+    add(flops, loaded, $bits(u_emit.u_stack.summary_s1), u_emit.u_stack.walk_emit_frame_end);
     add(flops, loaded, 3, 1'b1);
     add(flops, loaded, $bits(u_emit.u_stack.entry_s1) + $bits(u_emit.u_stack.end_cluster_s1
-        ) + $bits(u_emit.u_stack.ebuf_s1) + $bits(u_emit.u_stack.collision_s1) + $bits(
-        u_emit.u_stack.charge_s1) + $bits(u_emit.u_stack.peak_s1) + $bits(u_emit.u_stack.channel_s1
-        ) + $bits(u_emit.u_stack.bin_s1) + $bits(u_emit.u_stack.product_channel_s1) + $bits(
-        u_emit.u_stack.product_bin_s1), u_emit.u_stack.walk_emit_hit_valid);
+        ) + $bits(u_emit.u_stack.collision_s1) + $bits(u_emit.u_stack.charge_s1) + $bits(
+        u_emit.u_stack.peak_s1) + $bits(u_emit.u_stack.channel_s1) + $bits(u_emit.u_stack.bin_s1
+        ) + $bits(u_emit.u_stack.product_channel_s1) + $bits(u_emit.u_stack.product_bin_s1),
+        u_emit.u_stack.walk_emit_hit_valid);
     add(flops, loaded, $bits(u_emit.u_stack.cluster_count) + $bits(u_emit.u_stack.cluster_charge
         ) + $bits(u_emit.u_stack.cluster_peak) + $bits(u_emit.u_stack.cluster_channel_min) + $bits(
         u_emit.u_stack.cluster_channel_max) + $bits(u_emit.u_stack.cluster_bin_min) + $bits(
-        u_emit.u_stack.cluster_bin_max) + 3 + $bits(u_emit.u_stack.moment_channel_lo) + $bits(
+        u_emit.u_stack.cluster_bin_max) + 2 + $bits(u_emit.u_stack.moment_channel_lo) + $bits(
         u_emit.u_stack.moment_bin_lo) + 4 + $bits(u_emit.u_stack.product_channel_hi_s2) + $bits(
         u_emit.u_stack.product_bin_hi_s2), u_emit.u_stack.acc_valid_s1);
     add(flops, loaded, $bits(u_emit.u_stack.moment_channel_hi) + $bits(u_emit.u_stack.moment_bin_hi
         ), u_emit.u_stack.acc_valid_s2);
     add(flops, loaded, 1, u_emit.u_stack.acc_valid_s2 && u_emit.u_stack.end_cluster_s2);
     add(flops, loaded, 1, 1'b1);
-    add(flops, loaded, $bits(u_emit.u_stack.record_ebuf_s4) + $bits(u_emit.u_stack.record_data_s4),
-        u_emit.u_stack.div_valid);
+    add(flops, loaded, $bits(u_emit.u_stack.record_data_s4), u_emit.u_stack.div_valid);
+    add(flops, loaded, $bits(u_emit.u_stack.records_written), u_emit.u_stack.record_write_s4);
 
     add(flops, loaded, $bits(u_emit.u_stack.u_div.valid_s), 1'b1);
     for (int unsigned stage = 0; stage < $bits(u_emit.u_stack.u_div.valid_s); stage++) begin
@@ -225,13 +249,30 @@ module hrl_power_checker
     add_fifo(flops, loaded, $bits(u_emit.u_stack.u_side_fifo.entries), $size(
              u_emit.u_stack.u_side_fifo.entries), u_emit.u_stack.u_side_fifo.push);
 
+    // frame queue, two head flops in front of a RAM
+    add(flops, loaded, $bits(u_emit.u_frames.write_index), u_emit.u_frames.ram_write);
+    add(flops, loaded, $bits(u_emit.u_frames.read_index), u_emit.u_frames.ram_read);
+    add(flops, loaded, 1, u_emit.u_frames.ram_read || u_emit.u_frames.read_pending_s1);
+    add(flops, loaded, $bits(u_emit.u_frames.head_count),
+        u_emit.u_frames.pop || u_emit.u_frames.arrive);
+    add(flops, loaded, $bits(u_emit.u_frames.head),
+        u_emit.u_frames.pop || (u_emit.u_frames.arrive && !u_emit.u_frames.head_kept[0]));
+    add(flops, loaded, $bits(u_emit.u_frames.head),
+        (u_emit.u_frames.arrive && u_emit.u_frames.head_kept[0]) || u_emit.u_frames.arrive_second);
+    add_ram(flops, loaded, $bits(u_emit.u_frames.head), EMIT_FRAMES, u_emit.u_frames.u_ram.en,
+            u_emit.u_frames.u_ram.we);
+
+    add(flops, loaded, $bits(u_emit.u_read.u_item_fifo.write_ptr) + $bits(
+        u_emit.u_read.u_item_fifo.read_ptr) + $bits(u_emit.u_read.u_item_fifo.count), 1'b1);
+    add_fifo(flops, loaded, $bits(u_emit.u_read.u_item_fifo.entries), $size(
+             u_emit.u_read.u_item_fifo.entries), u_emit.u_read.u_item_fifo.push);
+
     add(flops, loaded, $bits(u_emit.u_read.u_record_fifo.write_ptr) + $bits(
         u_emit.u_read.u_record_fifo.read_ptr) + $bits(u_emit.u_read.u_record_fifo.count), 1'b1);
     add_fifo(flops, loaded, $bits(u_emit.u_read.u_record_fifo.entries), $size(
              u_emit.u_read.u_record_fifo.entries), u_emit.u_read.u_record_fifo.push);
-    add(flops, loaded, $bits(u_emit.u_read.prefetch_frames) + 1 + $bits(
-        u_emit.u_read.prefetch_cluster) + 1, 1'b1);
-    add(flops, loaded, 1, u_emit.u_read.prefetch_issue);
+    add(flops, loaded, $bits(u_emit.u_read.prefetch_count), u_emit.u_read.prefetch_issue);
+    add(flops, loaded, 1, 1'b1);
     add(flops, loaded, $bits(u_emit.u_read.outstanding) + $bits(u_emit.u_read.beat_index) + 2,
         1'b1);
     add(flops, loaded, 1 + $bits(u_emit.u_read.beat_side_s1), u_emit.u_read.issue_any);
@@ -241,21 +282,16 @@ module hrl_power_checker
     add(flops, loaded, 2, 1'b1);
     add(flops, loaded, $bits(u_emit.u_axis.out_beat), u_emit.u_axis.out_load);
     add(flops, loaded, 2, 1'b1);
-    add(flops, loaded, $bits(u_emit.u_axis.emit_ctl_frame_ebuf) + $bits(
-        u_emit.u_axis.emit_ctl_frame_slot) + 1, u_emit.u_axis.taken);
+    add(flops, loaded, $bits(u_emit.u_axis.emit_ctl_frame_hits) + $bits(
+        u_emit.u_axis.emit_ctl_frame_segments) + 1, u_emit.u_axis.taken);
     add(flops, loaded, $bits(u_emit.u_axis.u_skid_fifo.write_ptr) + $bits(
         u_emit.u_axis.u_skid_fifo.read_ptr) + $bits(u_emit.u_axis.u_skid_fifo.count), 1'b1);
     add_fifo(flops, loaded, $bits(u_emit.u_axis.u_skid_fifo.entries), $size(
              u_emit.u_axis.u_skid_fifo.entries), u_emit.u_axis.u_skid_fifo.push);
 
-    for (int unsigned ebuf = 0; ebuf < NUM_EBUF; ebuf++) begin
-      add_ram(flops, loaded, $bits(u_emit.g_ebuf[0].u_record.rdata), MAX_HITS,
-              ebuf == 0 ? u_emit.g_ebuf[0].u_record.en : u_emit.g_ebuf[1].u_record.en,
-              ebuf == 0 ? u_emit.g_ebuf[0].u_record.we : u_emit.g_ebuf[1].u_record.we);
-    end
+    add_ram(flops, loaded, $bits(u_emit.u_record.rdata), RECORD_RING_DEPTH, u_emit.u_record.en,
+            u_emit.u_record.we);
   endtask
-
-
 
   // sequencing and registers
   task automatic add_ctl(inout int unsigned flops, inout int unsigned loaded);
@@ -267,17 +303,17 @@ module hrl_power_checker
     add(flops, loaded, $bits(u_ctl.scrub_wait_s1) + 2, 1'b1);
     add(flops, loaded, 1 + HIT_COUNT_W, u_ctl.scrub_start_s0);
     add(flops, loaded, $bits(u_ctl.ctl_pend_clear_all_s1) + 1, 1'b1);
-    add(flops, loaded, $bits(u_ctl.fill_seq_s1) + $bits(u_ctl.fill_slot_s1) + 1,
-        u_ctl.ingest_ctl_fill_done);
+    add(flops, loaded, $bits(u_ctl.fill_seq_s1) + 1, u_ctl.ingest_ctl_fill_done);
     add(flops, loaded, 1, u_ctl.walk_ctl_frame_take);
-    add(flops, loaded, $bits(u_ctl.ebuf_busy_s1) + 1, 1'b1);
+    add(flops, loaded, 1, 1'b1);
+    add(flops, loaded, $bits(u_ctl.reserved_hits_s1) + $bits(u_ctl.emit_frames_s1),
+        u_ctl.walk_ctl_frame_take || u_ctl.emit_ctl_frame_done);
     add(flops, loaded, $bits(u_ctl.ctl_walk_frame_s1), u_ctl.walk_load_s0);
     for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
       add(flops, loaded, $bits(u_ctl.drain_count_s1) / NUM_CTX,
           u_ctl.walk_ctl_frame_take || u_ctl.ctx_state_s1[ctx].name() == "CTX_WALK");
     end
 
-    add(flops, loaded, $bits(u_ctl.u_regs.read_data_s1) + 1, u_ctl.u_regs.capture_s0);
     add(flops, loaded, $bits(u_ctl.u_regs.ctrl_s1), 1'b1);
     for (int unsigned counter = 0; counter < $bits(u_ctl.u_regs.count_en_s0); counter++) begin
       add(flops, loaded, $bits(u_ctl.u_regs.count_s1) / $bits(u_ctl.u_regs.count_en_s0),
@@ -295,6 +331,7 @@ module hrl_power_checker
       flops  = 0;
       loaded = 0;
       add(flops, loaded, 2, 1'b1);
+      add(flops, loaded, 1, !u_reset_sync.ready_q);
       add_pend(flops, loaded);
       add_idstore(flops, loaded);
       add_ingest(flops, loaded);
@@ -337,61 +374,100 @@ module hrl_power_checker
 
   // the payload path exists only in F, so its names are resolved in a block of its own
   if (BUILD == BUILD_F) begin : g_payload
+    logic [STACK_BANKS-1:0] stack_bank_en;
+    logic [STACK_BANKS-1:0] stack_bank_we;
+
+    for (genvar bank = 0; bank < STACK_BANKS; bank++) begin : g_stack_bank
+      assign stack_bank_en[bank] = u_emit.g_idstack.g_bank[bank].u_idstack.en;
+      assign stack_bank_we[bank] = u_emit.g_idstack.g_bank[bank].u_idstack.we;
+    end
+
+    logic [PAYLOAD_SEGMENTS-1:0] segment_en;
+    logic [PAYLOAD_SEGMENTS-1:0] segment_we;
+    logic [NUM_CTX-1:0] ptr_table_en;
+    logic [NUM_CTX-1:0] ptr_table_we;
+
+    // RAM requests rebuilt from the top-level nets, because hrl_hitbuf is not in the S file list
+    for (genvar segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin : g_segment
+      assign segment_we[segment] = ingest_hitbuf_word_en
+          && (ingest_hitbuf_word_addr.segment == SEGMENT_W'(segment));
+      assign segment_en[segment] = segment_we[segment] || (emit_hitbuf_word_en
+          && (emit_hitbuf_word_addr.segment == SEGMENT_W'(segment)));
+    end
+
+    for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ptr_table
+      assign ptr_table_we[ctx] = ingest_hitbuf_ptr_en && (ingest_hitbuf_ptr_ctx == 1'(ctx));
+      assign ptr_table_en[ctx] = ptr_table_we[ctx]
+          || (walk_store_row_en && (walk_store_row_ctx == 1'(ctx)));
+    end
 
     task automatic add_ingest_payload(inout int unsigned flops, inout int unsigned loaded);
-      add(flops, loaded, $bits(u_ingest.u_parse.frame_slot_s1), u_ingest.u_parse.word_valid_s1);
-      add(flops, loaded, SLOT_W + SLOT_ADDR_W + AXIS_IN_W, u_ingest.u_parse.payload_write_s1);
+      add(flops, loaded, $bits(payload_addr_t) + 1 + FRAME_SEGMENTS_W,
+          u_ingest.u_parse.word_valid_s1);
+      add(flops, loaded, $bits(u_ingest.u_parse.g_segments.free_segments_s1) + 1,
+          u_ingest.u_parse.g_segments.segment_take_s1 || u_ingest.u_parse.ctl_ingest_payload_free);
+      add(flops, loaded, $bits(payload_ptr_t), u_ingest.u_parse.header_load_s1);
+
+      // pointer and segment count along the queue entry pipeline
+      add(flops, loaded, $bits(payload_ptr_t), u_ingest.u_parse.hit_done_s1);
+      add(flops, loaded, FRAME_SEGMENTS_W, u_ingest.u_parse.frame_end_s1);
+      add(flops, loaded, $bits(payload_ptr_t), u_ingest.u_parse.push_s2 && u_ingest.u_parse.hit_s2);
+      add(flops, loaded, FRAME_SEGMENTS_W,
+          u_ingest.u_parse.push_s2 && u_ingest.u_parse.frame_end_s2);
+      add(flops, loaded, $bits(payload_ptr_t), u_ingest.u_parse.entry_load_s3);
+      add(flops, loaded, FRAME_SEGMENTS_W, u_ingest.u_parse.end_hold_s3);
+
+      // payload writes
+      add(flops, loaded, 1, 1'b1);
+      add(flops, loaded, $bits(payload_addr_t) + AXIS_IN_W, u_ingest.u_parse.payload_write_s1);
+
       add(flops, loaded, $bits(payload_ptr_t), u_ingest.u_commit.read_c0);
+      add(flops, loaded, FRAME_SEGMENTS_W, u_ingest.u_commit.end_c0);
     endtask
 
     // ID stack and payload read walker, F only
     task automatic add_emit_payload(inout int unsigned flops, inout int unsigned loaded);
       add(flops, loaded, $bits(u_emit.u_stack.g_idstack.stack_top) + $bits(
           u_emit.u_stack.g_idstack.header_addr) + $bits(u_emit.u_stack.g_idstack.first_length),
-          u_emit.u_stack.walk_emit_frame_end || u_emit.u_stack.walk_emit_hit_valid);
-      add(flops, loaded, 3, 1'b1);
-      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.hit_ebuf_s1) + $bits(
-          u_emit.u_stack.g_idstack.hit_addr_s1) + $bits(u_emit.u_stack.g_idstack.hit_data_s1),
           u_emit.u_stack.walk_emit_hit_valid);
-      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.header_ebuf_s1) + $bits(
-          u_emit.u_stack.g_idstack.header_addr_s1) + $bits(u_emit.u_stack.g_idstack.header_data_s1),
+      add(flops, loaded, 3, 1'b1);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.hit_addr_s1) + $bits(
+          u_emit.u_stack.g_idstack.hit_data_s1), u_emit.u_stack.walk_emit_hit_valid);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.header_addr_s1) + $bits(
+          u_emit.u_stack.g_idstack.header_data_s1),
           u_emit.u_stack.walk_emit_hit_valid && u_emit.u_stack.walk_emit_hit.end_first);
-      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.header_ebuf_s2) + $bits(
-          u_emit.u_stack.g_idstack.header_addr_s2) + $bits(u_emit.u_stack.g_idstack.header_data_s2),
-          u_emit.u_stack.g_idstack.header_write_s1);
-      add(flops, loaded, $bits(u_emit.u_stack.headers_done) + $bits(u_emit.u_stack.entries_written),
-          u_emit.u_stack.walk_emit_frame_start || u_emit.u_stack.g_idstack.hit_write_s1
-          || u_emit.u_stack.g_idstack.header_write_s2);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.header_addr_s2) + $bits(
+          u_emit.u_stack.g_idstack.header_data_s2), u_emit.u_stack.g_idstack.header_write_s1);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.stack_end),
+          u_emit.u_stack.g_idstack.hit_write_s1);
+      add(flops, loaded, $bits(u_emit.u_stack.g_idstack.headers_written),
+          u_emit.u_stack.g_idstack.header_write_s2);
 
       add(flops, loaded, $bits(u_emit.u_read.g_walker.walker_state) + $bits(
           u_emit.u_read.g_walker.walker_frames) + $bits(u_emit.u_read.g_walker.walker_cluster
-          ) + $bits(u_emit.u_read.g_walker.walker_header) + $bits(u_emit.u_read.g_walker.walker_addr
-          ) + $bits(u_emit.u_read.g_walker.walker_next) + $bits(u_emit.u_read.g_walker.walker_left
-          ) + 5, 1'b1);
-      add(flops, loaded, $bits(u_emit.u_read.u_item_fifo.write_ptr) + $bits(
-          u_emit.u_read.u_item_fifo.read_ptr) + $bits(u_emit.u_read.u_item_fifo.count), 1'b1);
-      add_fifo(flops, loaded, $bits(u_emit.u_read.u_item_fifo.entries), $size(
-               u_emit.u_read.u_item_fifo.entries), u_emit.u_read.u_item_fifo.push);
+          ) + $bits(u_emit.u_read.g_walker.walker_headers) + $bits(
+          u_emit.u_read.g_walker.walker_header) + $bits(u_emit.u_read.g_walker.walker_addr) + $bits(
+          u_emit.u_read.g_walker.walker_next) + $bits(u_emit.u_read.g_walker.walker_left) + 4,
+          1'b1);
+      add(flops, loaded, $bits(u_emit.g_idstack.read_bank_s1),
+          u_emit.read_idstack_req && u_emit.idstack_read_grant);
 
-      add_ram(flops, loaded, $bits(u_emit.g_ebuf[0].g_idstack.u_idstack.rdata), STACK_DEPTH,
-              u_emit.g_ebuf[0].g_idstack.u_idstack.en, u_emit.g_ebuf[0].g_idstack.u_idstack.we);
-      add_ram(flops, loaded, $bits(u_emit.g_ebuf[1].g_idstack.u_idstack.rdata), STACK_DEPTH,
-              u_emit.g_ebuf[1].g_idstack.u_idstack.en, u_emit.g_ebuf[1].g_idstack.u_idstack.we);
+      for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
+        add_ram(flops, loaded, STACK_ENTRY_W, STACK_BANK_DEPTH, stack_bank_en[bank],
+                stack_bank_we[bank]);
+      end
     endtask
 
-    // payload slots and pointer tables, F only
-    // from the top-level requests, because hrl_hitbuf is not part of the S file list
+    // payload segments and pointer tables, F only
     task automatic add_hitbuf(inout int unsigned flops, inout int unsigned loaded);
-      add(flops, loaded, SLOT_W, emit_hitbuf_word_en);
-      add(flops, loaded, $bits(u_ctl.slot_busy_s1) + $bits(u_ctl.g_slots.parse_slot_s1) + 1, 1'b1);
+      add(flops, loaded, SEGMENT_W, emit_hitbuf_word_en);
       add(flops, loaded, 1, walk_store_row_en);
-      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-        add_ram(flops, loaded, AXIS_IN_W, SLOT_WORDS,
-                emit_hitbuf_word_en && emit_hitbuf_word_slot == SLOT_W'(slot), 1'b0);
+      for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
+        add_ram(flops, loaded, AXIS_IN_W, SEGMENT_WORDS, segment_en[segment], segment_we[segment]);
       end
       for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
-        add_ram(flops, loaded, $bits(payload_ptr_t), MAX_HITS,
-                walk_store_row_en && walk_store_row_ctx == 1'(ctx), 1'b0);
+        add_ram(flops, loaded, $bits(payload_ptr_t), MAX_HITS, ptr_table_en[ctx],
+                ptr_table_we[ctx]);
       end
     endtask
 
@@ -418,7 +494,7 @@ module hrl_power_checker
         loaded = 0;
         add(flops, loaded, $bits(u_emit.u_read.g_counter.counter_state) + $bits(
             u_emit.u_read.g_counter.counter_frames) + $bits(u_emit.u_read.g_counter.counter_cluster
-            ), 1'b1);
+            ) + $bits(u_emit.u_read.g_counter.counter_records), 1'b1);
         build_bits = flops;
         build_loaded_sum += longint'(loaded);
       end
@@ -474,14 +550,18 @@ endmodule
 bind hrl_top hrl_power_checker #(
     .BUILD(BUILD)
 ) u_power_checker (
-    .clk                  (clk),
-    .rst_sync_n           (rst_sync_n),
-    .ingest_store_row_en  (ingest_store_row_en),
-    .ingest_ctl_fill_done (ingest_ctl_fill_done),
-    .walk_ctl_release     (walk_ctl_release),
-    .walk_pend_clear_en   (walk_pend_clear_en),
-    .emit_hitbuf_word_en  (emit_hitbuf_word_en),
-    .emit_hitbuf_word_slot(emit_hitbuf_word_slot),
-    .walk_store_row_en    (walk_store_row_en),
-    .walk_store_row_ctx   (walk_store_row_ctx)
+    .clk                    (clk),
+    .rst_sync_n             (rst_sync_n),
+    .ingest_store_row_en    (ingest_store_row_en),
+    .ingest_ctl_fill_done   (ingest_ctl_fill_done),
+    .walk_ctl_release       (walk_ctl_release),
+    .walk_pend_clear_en     (walk_pend_clear_en),
+    .ingest_hitbuf_word_en  (ingest_hitbuf_word_en),
+    .ingest_hitbuf_word_addr(ingest_hitbuf_word_addr),
+    .ingest_hitbuf_ptr_en   (ingest_hitbuf_ptr_en),
+    .ingest_hitbuf_ptr_ctx  (ingest_hitbuf_ptr_ctx),
+    .emit_hitbuf_word_en    (emit_hitbuf_word_en),
+    .emit_hitbuf_word_addr  (emit_hitbuf_word_addr),
+    .walk_store_row_en      (walk_store_row_en),
+    .walk_store_row_ctx     (walk_store_row_ctx)
 );

@@ -34,7 +34,14 @@ module hrl_top_checker
     // verilator lint_on UNUSEDSIGNAL
     input logic        walk_ctl_frame_take,
     input logic        walk_ctl_release,
-    input logic        walk_ctl_release_ctx
+    input logic        walk_ctl_release_ctx,
+
+    input logic          [NUM_CTX-1:0] ingest_pend_set_en,
+    input logic                        ingest_ctl_fill_done,
+    // only the hit count and abort of the summary are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input fill_summary_t               ingest_ctl_fill_summary
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned CYCLE_COUNT_W = 32;
@@ -216,11 +223,17 @@ module hrl_top_checker
       |-> prdata[0] == (cycles_out_of_reset < INIT_CYCLES))
   else $error("STATUS.INIT_BUSY %0d in cycle %0d after reset", prdata[0], cycles_out_of_reset);
 
+  a_status_reserved :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]
+      |-> prdata[31:10] == '0 && prdata[7:6] == '0 && prdata[4] == 1'b0)
+  else $error("STATUS read %h sets a reserved bit", prdata);
+
   if (BUILD == BUILD_S) begin : g_status_s
-    a_status_no_slots :
+    a_status_no_payload :
     assert property (@(posedge clk) disable iff (logic_in_reset)
-      apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2] |-> prdata[7:5] == '0)
-    else $error("STATUS.SLOT_BUSY set in build S");
+      apb_done && !pwrite && paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2] |-> prdata[5] == '0)
+    else $error("STATUS.PAYLOAD_BUSY set in build S");
   end
 
   // output framing
@@ -378,7 +391,133 @@ module hrl_top_checker
       |-> walk_ctl_frame_take)
   else $error("next frame ready at release but not taken in the release cycle");
 
+  // The first walk slot of a frame follows its last commit write by COMMIT_WALK_CYCLES at the
+  // earliest. It follows exactly when the walk is free, the earlier frames are taken and the rings
+  // have room, unless the end of fill, which comes in the cycle after the last commit write at the
+  // earliest, is later. Ring room is judged from the state three cycles earlier, when the offer
+  // was decided, with frames counted out at their last beat.
+  localparam int unsigned ROOM_DELAY = 3;
+  localparam int unsigned FILL_DONE_CYCLES = 1;
+  localparam int unsigned STACK_RING_HITS = STACK_RING_DEPTH / 2;
+  localparam int unsigned RING_HITS = ((BUILD == BUILD_F) && (STACK_RING_HITS < RECORD_RING_DEPTH))
+      ? STACK_RING_HITS : RECORD_RING_DEPTH;
+
+  typedef struct {
+    longint      last_write;
+    longint      walk_due;
+    int unsigned hits;
+  } filled_t;
+
+  longint            cycle_q;
+  longint            last_set_q        [   NUM_CTX];
+  filled_t           filled_q          [         $];
+  int unsigned       fills_q;
+  int unsigned       emitted_hits_q    [         $];
+  int unsigned       reserved_q;
+  int unsigned       reserved_history_q[ROOM_DELAY];
+  int unsigned       emitting_history_q[ROOM_DELAY];
+  logic              walk_busy_prior_q;
+  logic        [1:0] take_history_q;
+  logic              next_known;
+  filled_t           next_frame;
+  logic              commit_walk_due;
+  logic              commit_walk_early;
+
+  always_comb begin
+    next_known = (filled_q.size() != 0);
+    next_frame = next_known ? filled_q[0] : '{last_write: 0, walk_due: 0, hits: 0};
+    commit_walk_early = walk_ctl_frame_take && next_known && (next_frame.hits != 0)
+        && (cycle_q < next_frame.last_write + longint'(COMMIT_WALK_CYCLES));
+    commit_walk_due = next_known && (next_frame.hits != 0)
+        && (cycle_q == next_frame.walk_due)
+        && (reserved_history_q[ROOM_DELAY-1] + next_frame.hits <= RING_HITS)
+        && (emitting_history_q[ROOM_DELAY-1] < EMIT_FRAMES)
+        && (release_due || (!walk_busy_prior_q && (take_history_q == '0)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      fills_q <= 0;
+      reserved_q <= 0;
+      walk_busy_prior_q <= 1'b0;
+      take_history_q <= '0;
+      filled_q.delete();
+      emitted_hits_q.delete();
+      for (int x = 0; x < NUM_CTX; x++) begin
+        last_set_q[x] <= 0;
+      end
+      for (int stage = 0; stage < ROOM_DELAY; stage++) begin
+        reserved_history_q[stage] <= 0;
+        emitting_history_q[stage] <= 0;
+      end
+    end else if (logic_in_reset) begin
+      filled_q.delete();
+      emitted_hits_q.delete();
+      fills_q <= 0;
+      reserved_q <= 0;
+      walk_busy_prior_q <= 1'b0;
+      take_history_q <= '0;
+    end else begin
+      int unsigned take_hits;
+      take_hits = walk_ctl_frame_take ? 32'(ctl_walk_frame.hits) : 0;
+      cycle_q <= cycle_q + 1;
+      walk_busy_prior_q <= walk_busy_q;
+      take_history_q <= {take_history_q[0], walk_ctl_frame_take};
+
+      for (int x = 0; x < NUM_CTX; x++) begin
+        if (ingest_pend_set_en[x]) begin
+          last_set_q[x] <= cycle_q;
+        end
+      end
+      if (ingest_ctl_fill_done) begin
+        filled_t frame;
+        frame.last_write = last_set_q[fills_q%NUM_CTX];
+        frame.walk_due   = cycle_q + longint'(COMMIT_WALK_CYCLES) - longint'(FILL_DONE_CYCLES);
+        if (frame.last_write + longint'(COMMIT_WALK_CYCLES) > frame.walk_due) begin
+          frame.walk_due = frame.last_write + longint'(COMMIT_WALK_CYCLES);
+        end
+        frame.hits = ingest_ctl_fill_summary.abort ? 0 : 32'(ingest_ctl_fill_summary.committed);
+        filled_q.push_back(frame);
+        fills_q <= fills_q + 1;
+      end
+      if (walk_ctl_frame_take && next_known) begin
+        void'(filled_q.pop_front());
+        emitted_hits_q.push_back(take_hits);
+      end
+
+      reserved_history_q[0] <= reserved_q + take_hits;
+      emitting_history_q[0] <= 32'(emitted_hits_q.size()) + 32'(walk_ctl_frame_take);
+      for (int stage = 1; stage < ROOM_DELAY; stage++) begin
+        reserved_history_q[stage] <= reserved_history_q[stage-1];
+        emitting_history_q[stage] <= emitting_history_q[stage-1];
+      end
+      if (out_beat && m_axis_tlast && (emitted_hits_q.size() != 0)) begin
+        reserved_q <= reserved_q + take_hits - emitted_hits_q[0];
+        void'(emitted_hits_q.pop_front());
+      end else begin
+        reserved_q <= reserved_q + take_hits;
+      end
+    end
+  end
+
+  a_commit_walk_earliest :
+  assert property (@(posedge clk) disable iff (logic_in_reset) !commit_walk_early)
+  else $error("first walk slot less than COMMIT_WALK_CYCLES after the last commit write");
+
+  a_fill_done_after_write :
+  assert property (@(posedge clk) disable iff (logic_in_reset)
+    ingest_ctl_fill_done |-> (cycle_q >= last_set_q[fills_q % NUM_CTX] + longint'(FILL_DONE_CYCLES))
+                             && (ingest_pend_set_en[fills_q % NUM_CTX] == 1'b0))
+  else $error("end of fill less than FILL_DONE_CYCLES after the last commit write");
+
+  a_commit_walk_exact :
+  assert property (@(posedge clk) disable iff (logic_in_reset) commit_walk_due |-> walk_ctl_frame_take)
+  else $error("first walk slot not COMMIT_WALK_CYCLES after the last commit write while free");
+
   // coverage
+  c_commit_walk_exact :
+  cover property (@(posedge clk) disable iff (logic_in_reset) commit_walk_due && walk_ctl_frame_take);
   c_in_beat :
   cover property (@(posedge clk) disable iff (logic_in_reset) in_beat);
   c_in_stalled :
@@ -423,28 +562,31 @@ endmodule
 bind hrl_top hrl_top_checker #(
     .BUILD(BUILD)
 ) u_hrl_top_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .s_axis_tdata        (s_axis_tdata),
-    .s_axis_tvalid       (s_axis_tvalid),
-    .s_axis_tready       (s_axis_tready),
-    .s_axis_tlast        (s_axis_tlast),
-    .m_axis_tdata        (m_axis_tdata),
-    .m_axis_tvalid       (m_axis_tvalid),
-    .m_axis_tready       (m_axis_tready),
-    .m_axis_tlast        (m_axis_tlast),
-    .psel                (psel),
-    .penable             (penable),
-    .pwrite              (pwrite),
-    .paddr               (paddr),
-    .pwdata              (pwdata),
-    .pstrb               (pstrb),
-    .prdata              (prdata),
-    .pready              (pready),
-    .pslverr             (pslverr),
-    .ctl_walk_frame_valid(ctl_walk_frame_valid),
-    .ctl_walk_frame      (ctl_walk_frame),
-    .walk_ctl_frame_take (walk_ctl_frame_take),
-    .walk_ctl_release    (walk_ctl_release),
-    .walk_ctl_release_ctx(walk_ctl_release_ctx)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .s_axis_tdata           (s_axis_tdata),
+    .s_axis_tvalid          (s_axis_tvalid),
+    .s_axis_tready          (s_axis_tready),
+    .s_axis_tlast           (s_axis_tlast),
+    .m_axis_tdata           (m_axis_tdata),
+    .m_axis_tvalid          (m_axis_tvalid),
+    .m_axis_tready          (m_axis_tready),
+    .m_axis_tlast           (m_axis_tlast),
+    .psel                   (psel),
+    .penable                (penable),
+    .pwrite                 (pwrite),
+    .paddr                  (paddr),
+    .pwdata                 (pwdata),
+    .pstrb                  (pstrb),
+    .prdata                 (prdata),
+    .pready                 (pready),
+    .pslverr                (pslverr),
+    .ctl_walk_frame_valid   (ctl_walk_frame_valid),
+    .ctl_walk_frame         (ctl_walk_frame),
+    .walk_ctl_frame_take    (walk_ctl_frame_take),
+    .walk_ctl_release       (walk_ctl_release),
+    .walk_ctl_release_ctx   (walk_ctl_release_ctx),
+    .ingest_pend_set_en     (ingest_pend_set_en),
+    .ingest_ctl_fill_done   (ingest_ctl_fill_done),
+    .ingest_ctl_fill_summary(ingest_ctl_fill_summary)
 );

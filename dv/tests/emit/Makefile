@@ -3,11 +3,13 @@ OUT ?= $(ROOT)/build/emit
 SEED ?= 1
 
 SOURCES := $(ROOT)/rtl/hrl_pkg.sv \
+	$(ROOT)/rtl/hrl_clkgate.sv \
 	$(ROOT)/rtl/hrl_emit_pkg.sv \
 	$(ROOT)/rtl/hrl_ram_sp.sv \
 	$(ROOT)/rtl/hrl_emit_fifo.sv \
 	$(ROOT)/rtl/hrl_emit_div.sv \
 	$(ROOT)/rtl/hrl_emit_stack.sv \
+	$(ROOT)/rtl/hrl_emit_frames.sv \
 	$(ROOT)/rtl/hrl_emit_read.sv \
 	$(ROOT)/rtl/hrl_emit_axis.sv \
 	$(ROOT)/rtl/hrl_emit.sv \

@@ -3,7 +3,9 @@ module hrl_emit_tb
 #(
     parameter build_e BUILD = BUILD_F,
     parameter int unsigned RANDOM_FRAMES = 40,
-    parameter int unsigned BUFFERED_PAIRS = 40
+    parameter int unsigned BUFFERED_PAIRS = 40,
+    parameter int unsigned WRAP_FRAMES = 12,
+    parameter int unsigned QUEUE_FILLS = 2
 );
 
   localparam int unsigned OUT_W = (BUILD == BUILD_F) ? AXIS_OUT_F_W : AXIS_OUT_S_W;
@@ -12,6 +14,10 @@ module hrl_emit_tb
   localparam int unsigned BUFFERED_HITS_MAX = (MAX_HITS < 80) ? MAX_HITS : 80;
   localparam int unsigned CLUSTER_HITS_MAX = 12;
   localparam int unsigned DRAIN_LIMIT = 400000;
+  localparam int unsigned PAYLOAD_WORDS = PAYLOAD_SEGMENTS * SEGMENT_WORDS;
+  localparam int unsigned STACK_RING_HITS = STACK_RING_DEPTH / 2;
+  localparam int unsigned RING_HITS = ((BUILD == BUILD_F) && (STACK_RING_HITS < RECORD_RING_DEPTH))
+      ? STACK_RING_HITS : RECORD_RING_DEPTH;
   localparam int unsigned QUIET_LIMIT = 20000;
 
   typedef enum int {
@@ -47,26 +53,25 @@ module hrl_emit_tb
   endfunction
 
   // dut
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b0;
-  logic                          walk_emit_frame_start = 1'b0;
-  frame_desc_t                   walk_emit_frame = '0;
-  logic                          walk_emit_hit_valid = 1'b0;
-  walk_hit_t                     walk_emit_hit = '0;
-  logic                          walk_emit_frame_end = 1'b0;
-  logic                          emit_hitbuf_word_en;
-  logic        [     SLOT_W-1:0] emit_hitbuf_word_slot;
-  logic        [SLOT_ADDR_W-1:0] emit_hitbuf_word_addr;
-  logic        [  AXIS_IN_W-1:0] hitbuf_emit_word_rdata;
-  logic        [      OUT_W-1:0] m_axis_tdata;
-  logic                          m_axis_tvalid;
-  logic                          m_axis_tready = 1'b0;
-  logic                          m_axis_tlast;
-  logic                          emit_ctl_frame_done;
-  logic                          emit_ctl_frame_ebuf;
-  logic        [     SLOT_W-1:0] emit_ctl_frame_slot;
-  logic                          emit_ctl_cluster_sent;
-  logic                          emit_ctl_cluster_collision;
+  logic                                 clk = 1'b0;
+  logic                                 rst_n = 1'b0;
+  logic                                 walk_emit_frame_start = 1'b0;
+  frame_desc_t                          walk_emit_frame = '0;
+  logic                                 walk_emit_hit_valid = 1'b0;
+  walk_hit_t                            walk_emit_hit = '0;
+  logic                                 walk_emit_frame_end = 1'b0;
+  logic                                 emit_hitbuf_word_en;
+  payload_addr_t                        emit_hitbuf_word_addr;
+  logic          [       AXIS_IN_W-1:0] hitbuf_emit_word_rdata;
+  logic          [           OUT_W-1:0] m_axis_tdata;
+  logic                                 m_axis_tvalid;
+  logic                                 m_axis_tready = 1'b0;
+  logic                                 m_axis_tlast;
+  logic                                 emit_ctl_frame_done;
+  logic          [     HIT_COUNT_W-1:0] emit_ctl_frame_hits;
+  logic          [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments;
+  logic                                 emit_ctl_cluster_sent;
+  logic                                 emit_ctl_cluster_collision;
 
   always #1 clk = ~clk;
 
@@ -81,7 +86,6 @@ module hrl_emit_tb
       .walk_emit_hit(walk_emit_hit),
       .walk_emit_frame_end(walk_emit_frame_end),
       .emit_hitbuf_word_en(emit_hitbuf_word_en),
-      .emit_hitbuf_word_slot(emit_hitbuf_word_slot),
       .emit_hitbuf_word_addr(emit_hitbuf_word_addr),
       .hitbuf_emit_word_rdata(hitbuf_emit_word_rdata),
       .m_axis_tdata(m_axis_tdata),
@@ -89,21 +93,28 @@ module hrl_emit_tb
       .m_axis_tready(m_axis_tready),
       .m_axis_tlast(m_axis_tlast),
       .emit_ctl_frame_done(emit_ctl_frame_done),
-      .emit_ctl_frame_ebuf(emit_ctl_frame_ebuf),
-      .emit_ctl_frame_slot(emit_ctl_frame_slot),
+      .emit_ctl_frame_hits(emit_ctl_frame_hits),
+      .emit_ctl_frame_segments(emit_ctl_frame_segments),
       .emit_ctl_cluster_sent(emit_ctl_cluster_sent),
       .emit_ctl_cluster_collision(emit_ctl_cluster_collision)
   );
 
-  // payload slots, one word per address computed from the slot and address
-  function automatic logic [AXIS_IN_W-1:0] payload(input int unsigned slot,
-                                                   input int unsigned addr);
-    return {32'(slot * 7919 + addr * 32'h9E37_79B1), 32'(addr ^ (slot << 20) ^ 32'h5A5A_1234)};
+  // payload, one word per ring position, so that a word read from the wrong segment shows
+  function automatic logic [AXIS_IN_W-1:0] payload(input int unsigned position);
+    return {32'(position * 32'h9E37_79B1 + 7919), 32'(position ^ 32'h5A5A_1234)};
+  endfunction
+
+  function automatic int unsigned ring_position(input payload_addr_t addr);
+    return int'(addr.segment) * SEGMENT_WORDS + int'(addr.offset);
   endfunction
 
   always @(posedge clk) begin
     if (emit_hitbuf_word_en) begin
-      hitbuf_emit_word_rdata <= payload(32'(emit_hitbuf_word_slot), 32'(emit_hitbuf_word_addr));
+      if (emit_hitbuf_word_addr.segment >= SEGMENT_W'(PAYLOAD_SEGMENTS)) begin
+        hitbuf_emit_word_rdata <= 'x;
+      end else begin
+        hitbuf_emit_word_rdata <= payload(ring_position(emit_hitbuf_word_addr));
+      end
     end
   end
 
@@ -118,14 +129,18 @@ module hrl_emit_tb
     int        gap;
   } walk_event_t;
 
-  beat_t       expected_beats          [        $];
-  int          expected_done           [        $];
-  walk_event_t walk_events             [        $];
-  frame_desc_t descriptors             [        $];
-  int unsigned slot_next               [NUM_SLOTS];
+  beat_t       expected_beats          [$];
+  int          expected_done           [$];
+  walk_event_t walk_events             [$];
+  frame_desc_t descriptors             [$];
+  frame_desc_t in_emission             [$];
+  int unsigned payload_next = 0;
+  int unsigned reserved_hits = 0;
+  int unsigned most_in_emission = 0;
   int          expected_clusters = 0;
   int          expected_collisions = 0;
   logic        short_hits = 1'b0;
+  int          abort_hits_max = 50;
 
   function automatic void expect_record(input logic [127:0] record, input logic last);
     for (int beat = 0; beat < RECORD_BEATS; beat++) begin
@@ -136,16 +151,16 @@ module hrl_emit_tb
     end
   endfunction
 
-  function automatic void expect_hit_words(input int unsigned slot, input walk_hit_t hit);
+  function automatic void expect_hit_words(input walk_hit_t hit);
     for (int word = 0; word < int'(hit.ptr.words); word++) begin
       beat_t expected;
-      expected.data = OUT_W'(payload(slot, (int'(hit.ptr.start) + word) % SLOT_WORDS));
+      expected.data = OUT_W'(payload((ring_position(hit.ptr.start) + word) % PAYLOAD_WORDS));
       expected.last = 1'b0;
       expected_beats.push_back(expected);
     end
   endfunction
 
-  function automatic walk_hit_t random_hit(input int unsigned slot, input int charge_mode);
+  function automatic walk_hit_t random_hit(input int charge_mode);
     walk_hit_t hit;
     int words;
     hit = '0;
@@ -159,27 +174,25 @@ module hrl_emit_tb
     endcase
     hit.peak = SAMPLE_W'(rand32());
     words = short_hits ? 2 : range(2, HIT_WORDS_MAX);
-    hit.ptr.start = SLOT_ADDR_W'(slot_next[slot]);
+    hit.ptr.start.segment = SEGMENT_W'(payload_next / SEGMENT_WORDS);
+    hit.ptr.start.offset = SEGMENT_ADDR_W'(payload_next % SEGMENT_WORDS);
     hit.ptr.words = HIT_WORDS_W'(words);
-    slot_next[slot] = (slot_next[slot] + words) % SLOT_WORDS;
+    payload_next = (payload_next + words) % PAYLOAD_WORDS;
     return hit;
   endfunction
 
   // frame k: walk events in visiting order, expected beats in end-to-end order
   task automatic make_frame(input int k, input int hits, input frame_style_e style);
     frame_desc_t descriptor;
-    int unsigned slot;
     int left;
     int clusters;
     logic [127:0] frame_record;
 
-    slot = k % NUM_SLOTS;
     left = hits;
     clusters = 0;
     descriptor = '0;
     descriptor.ctx = 1'(k);
-    descriptor.ebuf = 1'(k);
-    descriptor.slot = SLOT_W'(slot);
+    descriptor.payload_segments = FRAME_SEGMENTS_W'(range(0, FRAME_SEGMENTS_MAX));
     descriptor.frame_seq = SEQ_W'(k);
     descriptor.first_after_reset = (k == 0);
     descriptor.dropped = FRAME_COUNT_W'(range(0, 3));
@@ -187,7 +200,8 @@ module hrl_emit_tb
     descriptor.format_error = chance(15);
     descriptor.tbin_shift = SHIFT_W'(rand32());
     descriptor.abort = (hits == 0) && chance(33);
-    descriptor.hits = descriptor.abort ? HIT_COUNT_W'(range(0, 50)) : HIT_COUNT_W'(hits);
+    descriptor.hits = descriptor.abort ? HIT_COUNT_W'(range(0, abort_hits_max)) :
+        HIT_COUNT_W'(hits);
     descriptors.push_back(descriptor);
 
     while (left > 0) begin
@@ -221,7 +235,7 @@ module hrl_emit_tb
       for (int index = 0; index < size; index++) begin
         walk_hit_t   hit;
         walk_event_t walk_event;
-        hit = random_hit(slot, charge_mode);
+        hit = random_hit(charge_mode);
         if (style == STYLE_ONE_CLUSTER) begin
           hit.channel = '1;
           hit.bin = '1;
@@ -265,9 +279,9 @@ module hrl_emit_tb
 
       if (BUILD == BUILD_F) begin
         for (int index = first_length - 1; index >= 0; index--) begin
-          expect_hit_words(slot, first_side[index]);
+          expect_hit_words(first_side[index]);
         end
-        foreach (second_side[index]) expect_hit_words(slot, second_side[index]);
+        foreach (second_side[index]) expect_hit_words(second_side[index]);
       end
 
       record = '0;
@@ -352,12 +366,21 @@ module hrl_emit_tb
 
       if (emit_ctl_frame_done) begin
         int k;
+        frame_desc_t descriptor;
         k = expected_done.pop_front();
-        if (emit_ctl_frame_ebuf !== 1'(k) || emit_ctl_frame_slot !== SLOT_W'(k % NUM_SLOTS)) begin
+        descriptor = in_emission.pop_front();
+        if (emit_ctl_frame_hits !== descriptor.hits
+            || emit_ctl_frame_segments !== descriptor.payload_segments) begin
           error($sformatf(
-                "frame %0d done with ebuf %0d slot %0d", k, emit_ctl_frame_ebuf, emit_ctl_frame_slot
+                "frame %0d done with %0d hits and %0d segments, expected %0d and %0d",
+                k,
+                emit_ctl_frame_hits,
+                emit_ctl_frame_segments,
+                descriptor.hits,
+                descriptor.payload_segments
                 ));
         end
+        reserved_hits -= int'(descriptor.hits);
         frames_done++;
       end
 
@@ -366,6 +389,15 @@ module hrl_emit_tb
         if (emit_ctl_cluster_collision) collisions_sent++;
       end
     end
+  end
+
+  // ring writes, to show that both rings wrapped
+  int records_written = 0;
+  int entries_written = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.stack_record_we) records_written++;
+    if (rst_n && dut.stack_idstack_we) entries_written++;
   end
 
   // a stuck emitter stops the run instead of hanging it
@@ -417,8 +449,14 @@ module hrl_emit_tb
       frame_desc_t descriptor;
       descriptor = descriptors.pop_front();
 
-      // the emission buffer of frame k is free once frame k-2 has left
-      while (frames_done < k - 1) @(negedge clk);
+      // as sequencing does, a frame is walked only once the rings and the frame queue have room
+      while (reserved_hits + int'(descriptor.hits) > RING_HITS
+             || in_emission.size() >= EMIT_FRAMES) begin
+        @(negedge clk);
+      end
+      reserved_hits += int'(descriptor.hits);
+      in_emission.push_back(descriptor);
+      if (in_emission.size() > most_in_emission) most_in_emission = in_emission.size();
 
       walk_emit_frame = descriptor;
       walk_emit_frame_start = 1'b1;
@@ -457,7 +495,6 @@ module hrl_emit_tb
     int k;
     void'($value$plusargs("seed=%d", seed));
     rng_state = (seed == 0) ? 1 : seed;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) slot_next[slot] = 0;
     k = 0;
 
     repeat (4) @(negedge clk);
@@ -483,6 +520,42 @@ module hrl_emit_tb
     k += 2;
     drain();
 
+    // full frames of both kinds wrap both rings several times, and a stall makes the walk wait
+    // for ring room
+    for (int frame = 0; frame < WRAP_FRAMES; frame++) begin
+      ready_mode = (frame % 4 == 3) ? READY_RARELY : READY_MOSTLY;
+      make_frame(k, (frame % 3 == 2) ? range(1, MAX_HITS) : MAX_HITS,
+                 (frame % 2 == 0) ? STYLE_SINGLETONS : STYLE_ONE_CLUSTER);
+      walk_frames(k, 1);
+      k++;
+    end
+    ready_mode = READY_ALWAYS;
+    drain();
+
+    // frames of zero or one hit behind a stalled output fill the frame queue, and the next one
+    // waits for the first to leave
+    abort_hits_max = 0;
+    for (int fill = 0; fill < QUEUE_FILLS; fill++) begin
+      ready_mode = READY_NEVER;
+      for (int frame = 0; frame < EMIT_FRAMES; frame++) begin
+        make_frame(k + frame, chance(70) ? 0 : 1, STYLE_RANDOM);
+      end
+      walk_frames(k, EMIT_FRAMES);
+      k += EMIT_FRAMES;
+      make_frame(k, 1, STYLE_RANDOM);
+      fork
+        walk_frames(k, 1);
+        begin
+          repeat (200) @(negedge clk);
+          ready_mode = READY_MOSTLY;
+        end
+      join
+      k++;
+      drain();
+    end
+
+    abort_hits_max = 50;
+
     // two frames walked behind a stalled output must then leave without an idle cycle
     for (int pair = 0; pair < BUFFERED_PAIRS; pair++) begin
       short_hits = (pair % 2 == 0);
@@ -499,14 +572,21 @@ module hrl_emit_tb
     end
 
     repeat (20) @(negedge clk);
-    $display("emit %s: frames %0d/%0d, beats %0d, clusters %0d/%0d, collisions %0d/%0d, idle %0d",
-             (BUILD == BUILD_F) ? "F" : "S", frames_done, k, beats_seen, clusters_sent,
-             expected_clusters, collisions_sent, expected_collisions, idle_cycles);
+    $display(
+        "emit %s: frames %0d/%0d, beats %0d, clusters %0d/%0d, collisions %0d/%0d, idle %0d, most frames in emission %0d, records written %0d, id entries written %0d",
+        (BUILD == BUILD_F) ? "F" : "S", frames_done, k, beats_seen, clusters_sent,
+        expected_clusters, collisions_sent, expected_collisions, idle_cycles, most_in_emission,
+        records_written, entries_written);
     if (frames_done != k) error("frames missing");
     if (expected_beats.size() != 0) error("beats missing");
     if (clusters_sent != expected_clusters) error("cluster_sent count wrong");
     if (collisions_sent != expected_collisions) error("collision count wrong");
     if (idle_cycles != 0) error("idle output cycles with data available");
+    if (most_in_emission != EMIT_FRAMES) error("frame queue never full");
+    if (records_written < 2 * RECORD_RING_DEPTH) error("record ring wrapped less than twice");
+    if (BUILD == BUILD_F && entries_written < 2 * STACK_RING_DEPTH) begin
+      error("id stack ring wrapped less than twice");
+    end
     if (errors == 0) $display("PASS emit");
     else $display("FAIL emit: %0d errors", errors);
     $finish;

@@ -234,7 +234,7 @@ module hrl_walk_tb
       row.collision = frame.collision[hit];
       row.charge = HIT_CHARGE_W'(rand32());
       row.peak = SAMPLE_W'(rand32());
-      ptr.start = SLOT_ADDR_W'(rand32());
+      ptr.start = payload_addr_t'(rand32());
       ptr.words = HIT_WORDS_W'(rand32());
       frame.row.push_back(row);
       frame.ptr.push_back(ptr);
@@ -242,8 +242,6 @@ module hrl_walk_tb
 
     frame.desc = frame_desc_t'($bits(frame_desc_t)'(rand_bits()));
     frame.desc.ctx = number[0];
-    frame.desc.ebuf = number[0];
-    frame.desc.slot = SLOT_W'(number % NUM_SLOTS);
     frame.desc.hits = HIT_COUNT_W'(count);
     frame.desc.frame_seq = SEQ_W'(number);
     frame.fill_delay = (range(0, 3) == 0) ? range(0, 60) : 0;
