@@ -1,23 +1,25 @@
 """Write the stimulus and expected output of named top-level test cases."""
 
 import argparse
-import importlib.util
+import importlib
 import sys
 from pathlib import Path
 
 MODEL_DIR = Path(__file__).resolve().parent
-CASES_FILE = MODEL_DIR.parent / "tests" / "cases" / "hrl_cases.py"
+CASES_DIR = MODEL_DIR.parent / "tests" / "cases"
 
 sys.path.insert(0, str(MODEL_DIR))
+sys.path.insert(0, str(CASES_DIR))
 
 import hrl_model  # noqa: E402
 
 
 def load_cases():
-    spec = importlib.util.spec_from_file_location("hrl_cases", CASES_FILE)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
+    """The case registry, once every case module has added its cases to it."""
+    registry = importlib.import_module("hrl_cases")
+    for path in sorted(CASES_DIR.glob("hrl_cases*.py")):
+        importlib.import_module(path.stem)
+    return registry
 
 
 def write_case(name, function, build, out_dir):

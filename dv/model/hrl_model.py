@@ -8,6 +8,8 @@ from __future__ import annotations
 
 from dataclasses import dataclass, field
 
+import hrl_rate
+
 BUILD_F = "F"
 BUILD_S = "S"
 
@@ -65,6 +67,9 @@ CTRL_SHIFT_MASK = 0xF
 CTRL_POLICY_BIT = 8
 STATUS_INIT_BUSY = 0x1
 STATUS_MASK = 0x3FF
+
+# STATUS bits that read zero whatever the traffic
+STATUS_ALWAYS_ZERO = {BUILD_F: 0x0D0, BUILD_S: 0x0F0}
 
 # these read the same whenever they are read
 STEADY_REGISTERS = {REG_ID, REG_VERSION, REG_CTRL}
@@ -133,6 +138,17 @@ class Throughput:
     max_cycles: int
 
 
+@dataclass
+class Rate:
+    """Rate window over frames first+1 to last, counted from the item on."""
+    first: int
+    last: int
+    words: int | None = None
+    beats: int | None = None
+    span: int | None = None
+    limit: str = ""
+
+
 class Stimulus:
     """Ordered list of stimulus items, built by the test cases."""
 
@@ -188,6 +204,10 @@ class Stimulus:
     def throughput(self, beats, max_cycles):
         self._check_no_reset("throughput check")
         self.items.append(Throughput(beats, max_cycles))
+
+    def rate(self, first, last):
+        self._check_no_reset("rate window")
+        self.items.append(Rate(first, last))
 
     def _check_no_reset(self, what):
         # lines between X and P may be skipped, so only beats may go there
@@ -576,6 +596,7 @@ class Model:
         self.build = build
         self.epochs = []
         self.frames = []
+        self.rates = []
         self._start_epoch()
 
     def _start_epoch(self):
@@ -596,7 +617,20 @@ class Model:
     def run(self, items):
         for item in items:
             self.step(item)
+        self.finish()
         return self
+
+    def finish(self):
+        """Fill in the bound of every rate window from the ideal schedule."""
+        for item, epoch, frames_before, beats_before in self.rates:
+            results = self.frames[epoch][frames_before:]
+            beats = self.epochs[epoch][beats_before:]
+            costs = hrl_rate.frame_costs(results, beats)
+            bound = hrl_rate.rate_bound(costs, item.first, item.last)
+            item.words = bound.words
+            item.beats = bound.beats
+            item.span = bound.span
+            item.limit = bound.limit
 
     def step(self, item):
         if isinstance(item, Beat):
@@ -615,6 +649,11 @@ class Model:
                 raise ValueError(f"error read of mapped address {item.addr:03x}")
         elif isinstance(item, (Traffic, Stall, Throughput)):
             pass
+        elif isinstance(item, Rate):
+            if self.pending_beats:
+                raise ValueError("rate window opened inside a frame")
+            self.rates.append((item, len(self.epochs) - 1, len(self.frame_results),
+                               len(self.beats_out)))
         elif isinstance(item, Reset):
             self.reset_mark = (item, self.beats_in, len(self.beats_out),
                                len(self.frame_results))
@@ -672,7 +711,7 @@ class Model:
         addr = item.addr & ~0x3
         if addr not in REGISTER_NAMES:
             raise ValueError(f"read of unmapped address {item.addr:03x}")
-        if addr not in STEADY_REGISTERS and not self.quiet:
+        if addr not in STEADY_REGISTERS and not self.quiet and not self._fixed_read(item):
             raise ValueError(
                 f"read of {REGISTER_NAMES[addr]} without a quiesce after traffic")
         if addr == REG_STATUS:
@@ -681,6 +720,12 @@ class Model:
                 # INIT may still run when nothing has passed since reset
                 item.mask &= ~STATUS_INIT_BUSY
         return self.registers.read(addr) & item.mask
+
+    def _fixed_read(self, item):
+        """A STATUS read under traffic, masked to bits that read zero at every time."""
+        mask = item.mask & STATUS_MASK
+        return ((item.addr & ~0x3) == REG_STATUS and mask != 0
+                and (mask & ~STATUS_ALWAYS_ZERO[self.build]) == 0)
 
 
 # text files
@@ -710,6 +755,11 @@ def format_stimulus(items):
             lines.append(f"S {item.cycles}")
         elif isinstance(item, Throughput):
             lines.append(f"T {item.beats} {item.max_cycles}")
+        elif isinstance(item, Rate):
+            if item.span is None:
+                raise ValueError("rate window without a bound")
+            lines.append(f"M {item.first} {item.last} {item.words} {item.beats} "
+                         f"{item.span} {item.limit}")
     return "\n".join(lines) + "\n"
 
 
@@ -753,6 +803,9 @@ def parse_stimulus(text):
             items.append(Stall(int(fields[1])))
         elif kind == "T":
             items.append(Throughput(int(fields[1]), int(fields[2])))
+        elif kind == "M":
+            items.append(Rate(int(fields[1]), int(fields[2]), int(fields[3]),
+                              int(fields[4]), int(fields[5]), fields[6]))
         else:
             raise ValueError(f"unknown stimulus line: {line}")
     return items

@@ -23,6 +23,8 @@ POLICY_DROP = 1 << 8
 
 
 def case(function):
+    if function.__name__ in CASES:
+        raise ValueError(f"case {function.__name__} defined twice")
     CASES[function.__name__] = function
     return function
 
@@ -618,8 +620,6 @@ def throughput_s(build):
     rng = random.Random(22)
     stim = Stimulus()
     stim.traffic(0, 0)
-    # A frame's hits wait for the walk of the frame two back, so a frame larger
-    # than the next one stalls the input. Sizes rise to keep the input unstalled.
     sizes = sorted(rng.randint(64, 256) for _ in range(20))
     group = [fifteen_sample_frame(rng, frames.mixed_cells(rng, size)) for size in sizes]
     beats = sum(len(frame.beats()) for frame in group)
