@@ -413,6 +413,34 @@ def test_registers():
     assert reads == [0xF, 0x10F, 0x10F, 0x4852_4C46, 1, 16, 3, 2, 0, 0]
 
 
+def test_status_fixed_bits_under_traffic():
+    words = hit_words(3, 7, [5]) + hit_words(4, 7, [5])
+    half = frame_beats(words)[:2]
+    for build, mask in ((BUILD_F, 0x0D0), (BUILD_S, 0x0F0), (BUILD_S, 0x020),
+                        (BUILD_F, 0xFFFF_F0D0)):
+        read = Read(hrl_model.REG_STATUS, mask)
+        Model(build).run(half + [read] + frame_beats(words)[2:])
+        assert read.expected == 0
+        assert read.mask == mask & hrl_model.STATUS_MASK
+
+    # bits that can be set under traffic, an empty mask and other registers stay refused
+    for build, addr, mask in ((BUILD_F, hrl_model.REG_STATUS, 0x008),
+                              (BUILD_F, hrl_model.REG_STATUS, 0x020),
+                              (BUILD_F, hrl_model.REG_STATUS, 0x0F0),
+                              (BUILD_S, hrl_model.REG_STATUS, 0x001),
+                              (BUILD_S, hrl_model.REG_STATUS, 0x1F0),
+                              (BUILD_S, hrl_model.REG_STATUS, 0xFFFF_FC00),
+                              (BUILD_F, hrl_model.REG_STATUS, hrl_model.MASK32),
+                              (BUILD_F, hrl_model.REG_FRAMES_IN, 0x0D0)):
+        with pytest.raises(ValueError, match="without a quiesce"):
+            Model(build).run(half + [Read(addr, mask)])
+
+    # once the frame has ended and a quiesce follows, the whole register is expected
+    read = Read(hrl_model.REG_STATUS)
+    Model(BUILD_F).run(frame_beats(words) + [hrl_model.Quiesce(), read])
+    assert (read.mask, read.expected) == (hrl_model.STATUS_MASK, 0)
+
+
 # label check
 
 def test_label_check_accepts_and_rejects():

@@ -13,6 +13,14 @@ module hrl_tb #(
   localparam int unsigned QUIESCE_CYCLES = 200;
   localparam int unsigned POLL_GAP_CYCLES = 1;
 
+  // INIT length from the specification rather than the design package
+  localparam int unsigned INIT_LENGTH = 2048;
+  localparam int unsigned INIT_READ_LEAD = 16;
+
+  // A one-sample header with tlast, offered from the fall of rst_n to the first edge after it
+  // rises. It fails the run if it is ever taken.
+  localparam logic [63:0] RESET_PROBE_WORD = 64'h1000_0000_0100_0000;
+
   typedef enum {
     ITEM_BEAT,
     ITEM_WRITE,
@@ -23,7 +31,8 @@ module hrl_tb #(
     ITEM_EPOCH,
     ITEM_SHAPE,
     ITEM_STALL,
-    ITEM_THROUGHPUT
+    ITEM_THROUGHPUT,
+    ITEM_RATE
   } item_kind_e;
 
   typedef enum {
@@ -46,6 +55,10 @@ module hrl_tb #(
     trigger_e    trigger;
     int unsigned count;
     int unsigned limit;
+    longint      words;
+    longint      beats;
+    longint      span;
+    string       bound_limit;
   } stim_item_t;
 
   // dut ports
@@ -130,6 +143,14 @@ module hrl_tb #(
   bit                          finished = 0;
   bit                          polling = 0;
 
+  // rising edges with rst_n high since it last fell, as the two-flop synchronizer counts them, so
+  // the logic is out of reset from the second on
+  int unsigned                 release_edges = 0;
+  event                        edge_counted;
+  int unsigned                 words_in_sync_cycle = 0;
+  int unsigned                 init_ends = 0;
+  int unsigned                 init_end_reads = 0;
+
   // trigger armed by an X line
   bit                          trigger_armed = 0;
   trigger_e                    trigger_mode;
@@ -142,6 +163,25 @@ module hrl_tb #(
   int unsigned                 window_left = 0;
   int unsigned                 window_bound;
   realtime                     window_start;
+
+  // rate window opened by an M line, frames counted from the line on
+  bit                          rate_open = 0;
+  int                          rate_first;
+  int                          rate_last;
+  longint                      rate_words;
+  longint                      rate_beats;
+  longint                      rate_span;
+  string                       rate_limit;
+  int                          rate_out_base;
+  int                          rate_in_index;
+  longint                      rate_in_words;
+  longint                      rate_out_beats;
+  longint unsigned             rate_in_start;
+  longint unsigned             rate_in_end;
+  longint unsigned             rate_out_start;
+  longint unsigned             rate_out_end;
+  longint                      rate_input_idle;
+  longint                      rate_output_stalled;
 
   // sequencer progress
   int                          in_epoch = 0;
@@ -228,6 +268,20 @@ module hrl_tb #(
             fail($sformatf("stim line %0d", line_number));
           item.kind = ITEM_THROUGHPUT;
         end
+        "M": begin
+          if ($sscanf(
+                  text,
+                  "M %d %d %d %d %d %s",
+                  item.count,
+                  item.limit,
+                  item.words,
+                  item.beats,
+                  item.span,
+                  item.bound_limit
+              ) != 6 || item.count >= item.limit || item.words <= 0 || item.span <= 0)
+            fail($sformatf("stim line %0d", line_number));
+          item.kind = ITEM_RATE;
+        end
         default: fail($sformatf("stim line %0d: unknown item", line_number));
       endcase
       stim.push_back(item);
@@ -274,8 +328,18 @@ module hrl_tb #(
   end
 
   // port values as the next rising edge samples them
+  logic             seen_in_reset;
+  logic             seen_probe_window;
+  int               seen_logic_cycle;
+  logic             seen_reset_handshake;
+  logic             seen_apb_access;
+  logic             seen_pwrite;
+  logic [APB_ADDR_W-1:0] seen_paddr;
   logic             seen_in_beat;
+  logic             seen_in_valid;
+  logic             seen_in_last;
   logic             seen_out_beat;
+  logic             seen_m_ready;
   logic [OUT_W-1:0] seen_m_data;
   logic             seen_m_last;
   logic             seen_apb_done;
@@ -286,11 +350,22 @@ module hrl_tb #(
   // Sample at the falling edge because Verilator may resume a process waiting on the rising edge
   // after the design flops have already updated.
   always @(negedge clk) begin
-    seen_in_beat  = rst_n && s_axis_tvalid && s_axis_tready;
-    seen_out_beat = rst_n && m_axis_tvalid && m_axis_tready;
+    seen_in_reset = !rst_n || release_edges < 2;
+    seen_probe_window = !rst_n || release_edges == 0;
+    seen_logic_cycle = int'(release_edges) - 2;
+    seen_reset_handshake = seen_in_reset && (s_axis_tvalid && s_axis_tready
+        || m_axis_tvalid && m_axis_tready || psel && penable && pready);
+    seen_apb_access = psel && penable;
+    seen_pwrite   = pwrite;
+    seen_paddr    = paddr;
+    seen_in_beat  = !seen_in_reset && s_axis_tvalid && s_axis_tready;
+    seen_in_valid = s_axis_tvalid;
+    seen_in_last  = s_axis_tlast;
+    seen_out_beat = !seen_in_reset && m_axis_tvalid && m_axis_tready;
+    seen_m_ready  = m_axis_tready;
     seen_m_data   = m_axis_tdata;
     seen_m_last   = m_axis_tlast;
-    seen_apb_done = rst_n && psel && penable && pready;
+    seen_apb_done = !seen_in_reset && psel && penable && pready;
     seen_pready   = pready;
     seen_prdata   = prdata;
     seen_pslverr  = pslverr;
@@ -305,12 +380,25 @@ module hrl_tb #(
       seen_in_beat  = 1'b0;
       seen_out_beat = 1'b0;
       seen_apb_done = 1'b0;
+      seen_reset_handshake = 1'b0;
     end
+
+    // reset edges
+    if (seen_reset_handshake)
+      fail($sformatf("handshake on a port while the logic is in reset, cycle %0d, %0d edges since release",
+                     cycle, release_edges));
+    if (cycle > 1 && seen_probe_window && !seen_in_valid)
+      fail($sformatf("no word offered on s_axis while rst_n is low, cycle %0d", cycle));
+    if (seen_in_reset && !seen_probe_window && seen_in_valid) words_in_sync_cycle++;
+    if (!seen_in_reset && seen_logic_cycle == int'(INIT_LENGTH)) check_init_end_read();
+    release_edges = rst_n ? release_edges + 1 : 0;
 
     if (seen_in_beat) begin
       in_beats++;
       last_activity_cycle = cycle;
     end
+
+    if (rate_open) count_rate_cycle();
 
     if (seen_apb_done && !polling) last_activity_cycle = cycle;
 
@@ -366,7 +454,99 @@ module hrl_tb #(
            out_index
            ));
     if (!finished && cycle > max_cycles) fail($sformatf("cycle cap %0d reached", max_cycles));
+    ->edge_counted;
   end
+
+  // the access phase of a STATUS read must fall on the first cycle after INIT
+  function automatic void check_init_end_read();
+    init_ends++;
+    if (!seen_apb_access || seen_pwrite || seen_paddr != REG_STATUS)
+      fail($sformatf("no STATUS read in the first cycle after INIT, reset %0d", resets_fired));
+    if (!seen_pready || seen_pslverr || seen_prdata[0] !== 1'b0)
+      fail($sformatf(
+           "STATUS in the first cycle after INIT: %h, pready %0d, pslverr %0d, INIT_BUSY clear expected",
+           seen_prdata,
+           seen_pready,
+           seen_pslverr
+           ));
+    init_end_reads++;
+  endfunction
+
+  // rate window: output side from the last beat of frame first to that of frame last, input side
+  // between the last words of the same frames
+  function automatic real per_cycle(input longint words, input longint cycles);
+    return cycles > 0 ? real'(words) / real'(cycles) : 0.0;
+  endfunction
+
+  function automatic void close_rate_window();
+    longint in_cycles = longint'(rate_in_end - rate_in_start);
+    longint out_cycles = longint'(rate_out_end - rate_out_start);
+    real bound = per_cycle(rate_words, rate_span);
+    rate_open = 1'b0;
+    $display(
+        "throughput %s: frames %0d to %0d, %0d words, output %.4f words per cycle (%0d cycles), input %.4f (%0d cycles), bound %.4f (%0d cycles, %s), output at %.1f%% of bound",
+        case_name, rate_first + 1, rate_last, rate_words, per_cycle(rate_words, out_cycles),
+        out_cycles, per_cycle(rate_words, in_cycles), in_cycles, bound, rate_span, rate_limit,
+        100.0 * per_cycle(rate_words, out_cycles) / bound);
+    if (rate_in_words != rate_words || rate_out_beats != rate_beats)
+      fail($sformatf(
+           "rate window holds %0d words and %0d beats, model %0d and %0d",
+           rate_in_words,
+           rate_out_beats,
+           rate_words,
+           rate_beats
+           ));
+    if (rate_input_idle != 0 || rate_output_stalled != 0)
+      fail($sformatf(
+           "rate window not at full load: tvalid low %0d cycles, tready low %0d cycles",
+           rate_input_idle,
+           rate_output_stalled
+           ));
+    if (98 * out_cycles > 100 * rate_span)
+      fail($sformatf(
+           "rate: output %0d words in %0d cycles, below 98%% of the bound of %0d cycles",
+           rate_words,
+           out_cycles,
+           rate_span
+           ));
+    if (98 * in_cycles > 100 * rate_span)
+      fail($sformatf(
+           "rate: input %0d words in %0d cycles, below 98%% of the bound of %0d cycles",
+           rate_words,
+           in_cycles,
+           rate_span
+           ));
+  endfunction
+
+  function automatic void count_rate_cycle();
+    int frame_index = out_frames - rate_out_base;
+    bit in_window = rate_in_index > rate_first && rate_in_index <= rate_last;
+
+    if (in_window && !seen_in_valid) rate_input_idle++;
+    if (!seen_m_ready && frame_index > rate_first && frame_index <= rate_last)
+      rate_output_stalled++;
+
+    if (seen_in_beat) begin
+      if (in_window) rate_in_words++;
+      if (seen_in_last) begin
+        if (rate_in_index == rate_first) rate_in_start = cycle;
+        if (rate_in_index == rate_last) rate_in_end = cycle;
+        rate_in_index++;
+      end
+    end
+
+    if (seen_out_beat && frame_index >= 0) begin
+      if (frame_index > rate_first && frame_index <= rate_last) rate_out_beats++;
+      if (seen_m_last) begin
+        if (frame_index == rate_first) rate_out_start = cycle;
+        if (frame_index == rate_last) begin
+          rate_out_end = cycle;
+          if (rate_in_index <= rate_last) fail("rate window: output ended before input");
+          close_rate_window();
+        end
+      end
+    end
+  endfunction
 
   // apb master, shared by the sequencer and the reset controller
   task automatic apb_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
@@ -382,7 +562,16 @@ module hrl_tb #(
       return;
     end
     apb_lock = 1'b1;
+    apb_phases(write, addr, wdata, strb, generation, rdata, error, aborted);
+    apb_lock = 1'b0;
+  endtask
 
+  // setup, access and one idle cycle, with the lock held by the caller
+  task automatic apb_phases(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, input logic [3:0] strb,
+                            input int unsigned generation, output logic [31:0] rdata,
+                            output bit error, output bit aborted);
+    aborted = 1'b0;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -402,7 +591,6 @@ module hrl_tb #(
     psel    <= 1'b0;
     penable <= 1'b0;
     @(posedge clk);
-    apb_lock = 1'b0;
   endtask
 
   // stream driver
@@ -460,11 +648,17 @@ module hrl_tb #(
     bit aborted;
     #(CLOCK_PERIOD / 4);
     rst_n = 1'b0;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = RESET_PROBE_WORD;
+    s_axis_tlast  = 1'b1;
     if (new_epoch) out_epoch++;
     repeat (hold_cycles) @(posedge clk);
     #(CLOCK_PERIOD / 4);
     rst_n = 1'b1;
     reset_release_cycle = cycle;
+    fork
+      read_at_init_end(resets_fired);
+    join_none
 
     // start the first access at once, so that it falls in the first cycle out of reset
     while (apb_lock) @(posedge clk);
@@ -476,6 +670,23 @@ module hrl_tb #(
     apb_transfer(1'b0, REG_STATUS, '0, '0, rdata, error, aborted);
     if (!aborted && (error || !rdata[0]))
       fail($sformatf("STATUS after reset: %h, pslverr %0d, INIT_BUSY expected", rdata, error));
+  endtask
+
+  // The bus is taken a few cycles ahead, so that no other access can delay the setup phase. The
+  // setup phase goes out on the edge that ends the last INIT cycle.
+  task automatic read_at_init_end(input int unsigned generation);
+    logic [31:0] rdata;
+    bit error;
+    bit aborted;
+    wait (resets_fired != generation || release_edges + INIT_READ_LEAD >= INIT_LENGTH);
+    while (apb_lock && resets_fired == generation) @(posedge clk);
+    if (resets_fired != generation) return;
+    if (release_edges > INIT_LENGTH) fail("APB busy at the end of INIT, the access cannot be placed");
+    apb_lock = 1'b1;
+    wait (resets_fired != generation || release_edges == INIT_LENGTH + 1);
+    if (resets_fired == generation)
+      apb_phases(1'b0, REG_STATUS, '0, '0, generation, rdata, error, aborted);
+    apb_lock = 1'b0;
   endtask
 
   task automatic fire_reset();
@@ -580,6 +791,8 @@ module hrl_tb #(
         gap_percent   = item.count;
         stall_percent = item.limit;
         shaped        = 1'b1;
+        // a burst drawn during INIT would otherwise run into the shaped traffic
+        stall_left    = 0;
       end
       ITEM_STALL: stall_until = cycle + longint'(item.count);
       ITEM_THROUGHPUT: begin
@@ -588,8 +801,33 @@ module hrl_tb #(
         window_left  = item.count;
         window_bound = item.limit;
       end
+      ITEM_RATE: begin
+        if (rate_open) fail($sformatf("stim line %0d: M inside an M window", item.line));
+        rate_first          = int'(item.count);
+        rate_last           = int'(item.limit);
+        rate_words          = item.words;
+        rate_beats          = item.beats;
+        rate_span           = item.span;
+        rate_limit          = item.bound_limit;
+        rate_out_base       = in_frames;
+        rate_in_index       = 0;
+        rate_in_words       = 0;
+        rate_out_beats      = 0;
+        rate_input_idle     = 0;
+        rate_output_stalled = 0;
+        rate_open           = 1'b1;
+      end
       default:    ;
     endcase
+  endtask
+
+  // The probe word is withdrawn on the first edge after rst_n rises, the first edge on which a
+  // stream master may raise tvalid, and the first item drives the port from there. A word offered
+  // later must be held until it is taken.
+  task automatic wait_out_of_reset();
+    wait (!cut);
+    do @(edge_counted); while (release_edges == 0);
+    s_axis_tvalid <= 1'b0;
   endtask
 
   initial begin : sequencer
@@ -632,19 +870,18 @@ module hrl_tb #(
     read_stim({case_dir, "/stim.txt"});
     read_expected({case_dir, "/expected.txt"});
 
-    wait (!cut);
-    @(posedge clk);
+    wait_out_of_reset();
     generation = resets_fired;
     foreach (stim[i]) begin
       stim_line = stim[i].line;
-      // tvalid stays high between beats, so only a different item lowers it
-      if (stim[i].kind != ITEM_BEAT) s_axis_tvalid <= 1'b0;
+      // tvalid stays high between beats, so only a different item lowers it, and the probe word of
+      // a reset is left alone
+      if (stim[i].kind != ITEM_BEAT && !epoch_cut(generation)) s_axis_tvalid <= 1'b0;
       if (stim[i].kind == ITEM_EPOCH) begin
         if (!epoch_cut(generation) && !trigger_armed)
           fail($sformatf("stim line %0d: P without a preceding X", stim[i].line));
         wait (resets_fired != generation);
-        wait (!cut);
-        @(posedge clk);
+        wait_out_of_reset();
         generation = resets_fired;
         in_epoch++;
         in_frames = 0;
@@ -653,6 +890,7 @@ module hrl_tb #(
         shaped = 1'b0;
         if (window_left != 0)
           fail($sformatf("stim line %0d: T window cut by a reset", stim[i].line));
+        if (rate_open) fail($sformatf("stim line %0d: M window cut by a reset", stim[i].line));
         in_beats_epoch = 0;
       end else if (!epoch_cut(generation)) begin
         run_item(stim[i], generation);
@@ -664,9 +902,15 @@ module hrl_tb #(
 
     while (out_index < expected_beats(out_epoch) || out_epoch != in_epoch) @(posedge clk);
     repeat (QUIESCE_CYCLES) @(posedge clk);
+    if (rate_open) fail("M window not filled by the stimulus");
     if (out_epoch + 2 != expected_epoch_start.size())
       fail($sformatf(
            "%0d epochs in expected.txt, %0d run", expected_epoch_start.size() - 1, out_epoch + 1));
+    $display(
+        "reset access %s: %0d resets, word offered in the second synchronizer cycle after %0d, %0d ran past INIT, %0d STATUS reads on the first cycle after it",
+        case_name, resets_fired + 1, words_in_sync_cycle, init_ends, init_end_reads);
+    if (init_ends == 0 || init_end_reads != init_ends)
+      fail("no STATUS read placed on the first cycle after INIT");
     finished = 1'b1;
     $fclose(out_fd);
     $display("PASS %s", case_name);
