@@ -68,14 +68,12 @@ unset saif_text
 # ports through read_saif
 read_saif -scope $saif_scope $saif_window
 
-# yosys and Verilator number unnamed blocks differently, so both sides drop the number, and the
-# hold flops of a macro RAM, which exist only in synthesis, take the read data of the RAM model
+# yosys and Verilator number unnamed blocks differently, so both sides drop the number
 proc flop_key {nets name} {
   if {![regexp {^(.*)\$_[A-Z0-9]+_[A-Z0-9_]*$} $name -> key]} {
     return ""
   }
   set key [regsub -all {\.\$[0-9]+} $key .#]
-  set key [regsub {\.g_macro\.rdata_hold_s1\[} $key {.rdata[}]
   if {[dict exists $nets $key]} {
     return $key
   }
@@ -137,15 +135,19 @@ set from_file [expr {$port_annotated + $flop_annotated + $net_annotated}]
 
 set powers [sta::design_power [sta::cmd_scene]]
 lassign $powers internal switching leakage total
-set macro_total [lindex $powers 19]
+set clock_total [lindex $powers 15]
+lassign [lrange $powers 16 19] macro_internal macro_switching macro_leakage macro_total
 set summary [open $out_dir/summary_$load.txt w]
-puts $summary [format "%-4s total %7.3f mW, internal %7.3f, switching %7.3f, leakage %7.3f, macros %7.3f" \
+puts $summary [format "%-6s total %7.3f mW, internal %7.3f, switching %7.3f, leakage %7.3f" \
   $load [expr {$total * 1e3}] [expr {$internal * 1e3}] [expr {$switching * 1e3}] \
-  [expr {$leakage * 1e3}] [expr {$macro_total * 1e3}]]
-puts $summary [format "%-4s window %d cycles, %d of %d nets from the file (%.1f%%): %d input ports, %d of %d flops, %d named nets" \
+  [expr {$leakage * 1e3}]]
+puts $summary [format "%-6s macros %7.3f mW (%.1f%% of total, internal %.3f, leakage %.3f), clock network %.3f mW" \
+  $load [expr {$macro_total * 1e3}] [expr {100.0 * $macro_total / $total}] \
+  [expr {$macro_internal * 1e3}] [expr {$macro_leakage * 1e3}] [expr {$clock_total * 1e3}]]
+puts $summary [format "%-6s window %d cycles, %d of %d nets from the file (%.1f%%): %d input ports, %d of %d flops, %d named nets" \
   $load $cycles $from_file $net_count [expr {100.0 * $from_file / $net_count}] \
   $port_annotated $flop_annotated $flop_count $net_annotated]
-set line [format "%-4s driver pins by activity origin:" $load]
+set line [format "%-6s driver pins by activity origin:" $load]
 foreach origin [lsort [dict keys $origins]] {
   append line " $origin [dict get $origins $origin]"
 }
