@@ -29,7 +29,7 @@ stack instead of a second pass (section IV of the paper).
                      |                +----------+     +----------+
                      |                                      ^
                      |       +------------------------+     | payload (F)
-                     +------>| hrl_hitbuf: 3 slots    |-----+
+                     +------>| hrl_hitbuf: 12 segments|-----+
                              +------------------------+
                +-----------------------------------------------------+
     APB4 ----->| hrl_ctl: sequencing, INIT, scrub, registers         |
@@ -37,8 +37,8 @@ stack instead of a second pass (section IV of the paper).
 
 Both builds come from one RTL. The parameter ``BUILD`` of ``hrl_top`` selects
 F (full hits in end-to-end order with a trailer per cluster, 64-bit output)
-or S (cluster records only, 32-bit output, without payload slots, pointer
-tables or ID stacks). The file lists are ``rtl/hrl_f.f`` and ``rtl/hrl_s.f``.
+or S (cluster records only, 32-bit output, without payload, pointer tables or
+ID stacks). The file lists are ``rtl/hrl_f.f`` and ``rtl/hrl_s.f``.
 
 Units
 -----
@@ -57,8 +57,8 @@ Units
        context
    * - hrl_hitbuf
      - hrl_hitbuf.sv
-     - F only: three payload slots of 8,192 words and, per context, the
-       pointer table (start word and length of every hit)
+     - F only: the payload of 12 segments of 2,048 words and, per context,
+       the pointer table (start address and length of every hit)
    * - hrl_idstore
      - hrl_idstore*.sv
      - per context eight cell banks and the hit table, with the access
@@ -73,12 +73,13 @@ Units
        return register, entry selection and prefetch of the next frame
    * - hrl_emit
      - hrl_emit*.sv
-     - emission buffers (ID stack, record RAM), cluster accumulation,
-       centroid divider, payload streaming, records and output stream
+     - emission rings (ID stack, records) and frame queue, cluster
+       accumulation, centroid divider, payload streaming, records and output
+       stream
    * - hrl_ctl
      - hrl_ctl*.sv
-     - frame sequencing of contexts, emission buffers and payload slots,
-       scrub requests, clock gate enables, drain measurement, APB4
+     - frame sequencing of contexts and ring reservations, payload segment
+       return, scrub requests, clock gate enables, drain measurement, APB4
        registers and counters
 
 RAMs, clock gates and the reset synchronizer sit behind ``hrl_ram_sp``,
@@ -87,25 +88,29 @@ RAMs, clock gates and the reset synchronizer sit behind ``hrl_ram_sp``,
 Frame flow
 ----------
 
-A frame's storage has three parts with separate lifetimes. The frame context
+A frame's storage has four parts with separate lifetimes. The frame context
 (cell banks, hit table, pending register and, in F, the pointer table) is
-written by fill and emptied by the walk. The emission buffer (ID stack and
-record RAM) is written by the walk side of emit and read by the emitter. The
-payload slot (F) is written by ingest and read by the emitter. Frame k uses
-frame context k mod 2, emission buffer k mod 2 and payload slot k mod 3.
-Because the frame context is released when its walk ends, the fill of frame
-k+2 overlaps the emission of frame k, and a cluster that the ID stack holds
-back never stalls the input.
+written by the commits and emptied by the walk, and frame k uses context
+k mod 2. The commit queue holds the frame's complete hits and its frame end
+between parse and commit. The emission rings (the ID stack ring in F and the
+record ring) and the frame queue are written by the walk side of emit and
+read by the emitter. The payload (F) is written by parse and read by the
+emitter. The commit queue, the rings, the frame queue and the payload are
+shared by consecutive frames and freed in frame order, so a frame waits only
+for room for its own size.
 
-Ingest is split into a parse stage and a commit stage joined by a commit
-queue. Parsing needs only a free payload slot and room in the queue. Commits
-need the frame context, which is free once the walk of frame k-2 has ended.
-This departs from the plan, in which fill started only with a free context.
-At W = 5n the walk of frame k ends a few cycles after the fill of frame k+1,
-so the fill of frame k+2 would wait for it every second frame and a source
-that never pauses would back up without limit. With the queue, the parse
-stage runs ahead by a few hits, and the commit stage, at one hit per two
-cycles, catches up within the frame.
+The rings replace two emission buffers, each of which held one frame from the
+start of its walk to the end of its emission. With them the walk, cluster
+accumulation, divider and emission of a small frame were paid in series every
+second frame, which cost about 16 cycles per one-hit frame in S where the
+output needs 8. With rings shared by consecutive frames a walk waits only for
+room for its own frame. The payload replaced three slots of 8,192 words for
+the same reason: a slot was held from a frame's first word to its last beat,
+so in F a one-hit frame took 12 cycles against the output's 9. A frame now
+starts on the next free segment of 2,048 words and takes as many as it needs,
+so up to 12 small frames are in flight, and a segment never holds words of
+two frames, so the emitter's reads and the parse writes never meet in one
+RAM.
 
 .. list-table::
    :header-rows: 1
@@ -114,23 +119,45 @@ cycles, catches up within the frame.
      - starts when
      - ends when
    * - parse k
-     - payload slot k mod 3 is free (emission k-3 ended) and the queue has
-       room
+     - the payload (F) and the commit queue have room
      - tlast accepted
    * - commit k
-     - frame context k mod 2 is free (walk k-2 ended)
+     - frame context k mod 2 is free (walk k-2 released) and frame k is at
+       the head of the commit queue
      - frame-end token committed, every cell and pend write done
    * - walk k
-     - commit k ended (and scrub, if aborted), encoder settled, walk k-1
-       ended, emission buffer k mod 2 free (emission k-2 ended)
+     - commit k ended (and scrub, if aborted), COMMIT_WALK_CYCLES after the
+       last commit write at the earliest, walk k-1 released, ring room for
+       2n ID entries (F) and n records, fewer than EMIT_FRAMES frames in
+       emission
      - n slots done, the context is free
    * - emission k
      - walk k started and emission k-1 ended
-     - the last beat of frame k's frame record is taken
+     - the last beat of frame k's frame record is taken, and its ring
+       reservation and payload segments are returned
 
 Every dependency points to an earlier frame, so the flow cannot deadlock and
 frames leave in arrival order. The walk never waits for the emitter once it
-has started, because the ID stack and record RAM hold a whole frame.
+has started, because the frame's whole reservation is taken with the walk.
+
+ctl counts the hits reserved by the frames in emission and the frames
+themselves. A frame of n hits reserves 2n ID entries and n records. The ID
+ring has twice as many entries as the record ring, so both have room exactly
+when the reserved hits plus n fit the record ring, and one count serves both
+rings. The count is taken at the walk's take pulse and returned with the
+frame done pulse of emit, which carries the frame's hit count. The offer
+compares the sum of the count, the take of the same cycle and the offered
+frame's hits with the limit plus the hits returned in that cycle, so that each
+side needs a single adder.
+
+A frame whose fill ends with fill_done in cycle t passes two settle cycles and
+is offered in cycle t + 3. A frame offered in cycle t has its first walk slot
+in cycle t + 2, whether the walk is idle or finishing the previous frame,
+because the walk reads the next entry in C3 of the last slot. Ingest reports
+fill_done in the cycle after the last commit write, so the first walk slot
+follows that write by COMMIT_WALK_CYCLES = 6 cycles, as measured in
+simulation. The pend encoder shows a set two edges after it, so the candidate
+read at the offer already includes the frame's last hit.
 
 ID store and commit
 -------------------
@@ -151,6 +178,26 @@ commit's read follows one cycle later, so a commit always sees the previous
 one's write and no compare against writes in flight is needed. A collision
 hit gets its hit table row (flagged) and its pend bit like any other hit, but
 no cell.
+
+Complete hits reach the commit stage through the commit queue of
+COMMIT_QUEUE_DEPTH = 2,048 entries, twice MAX_HITS. The hits of frame k+2
+therefore wait in the queue, not at the input, while frame k is walked. A
+hit entry carries the channel, bin, charge, peak and, in F, the
+payload pointer. The hit number is the count of the frame's earlier commits
+and the collision bit is found by the commit read, so neither is queued. A
+frame-end entry carries the fill summary in place of the hit fields. Parse
+pushes at most one entry per cycle, and a word that ends both a hit and its
+frame pushes the frame end one cycle after the hit.
+
+The entries are stored in two single-port RAMs of 1,024 entries, even entries
+in one and odd entries in the other, in front of a head buffer of two flop
+entries from which the commit stage takes the head with no RAM latency. A
+write has priority over a read of the same RAM. The refused read goes in the
+next cycle, when the next write is in the other RAM, so the queue sustains
+one push and one pop per cycle. An entry pushed while the RAMs hold nothing
+and no read is in flight goes straight to the head buffer. A frame end needs
+no cell access and leaves the queue in the write cycle of the frame's last
+hit when it is already at the head, one cycle before fill_done.
 
 After reset, INIT clears all 16 banks in parallel over 2,048 cycles. An
 aborted frame is scrubbed by replaying its hit table rows and clearing each
@@ -208,22 +255,54 @@ released in the cycle after the last slot, 5n cycles after the first.
 Emit
 ----
 
-An emission buffer holds one frame for the emitter. Its ID stack has 2,048
-entries, one per hit and one header per cluster. At a cluster's entry the
-walk side reserves the header, then writes the entry and the first side
-upward after it. When the first side ends, the header receives its length and
-whether a second side follows. The emitter reads the first side backward and
-the second side forward as the walk writes it, so a cluster runs from one end
-to the other and consecutive hits are neighbors. Each entry holds the hit's
-payload start and length, so the emitter reads only the ID stack and the
-payload slot, at one word per cycle.
+The walk side of emit writes the ID stack ring (F), the record ring and the
+frame queue, and the emitter reads them in the same order. Both rings are
+filled in frame order without gaps, so a frame's entries start where the
+previous frame's entries end. A frame of n hits with C clusters uses n + C
+ID entries and C records of the 2n and n reserved for it, so the frames in
+emission never use more of a ring than they reserved and a write never
+reaches an entry that is still to be read. The ID stack ring has
+STACK_RING_DEPTH = 8,192 entries in four single-port RAMs of 2,048 selected by
+the top address bits, and the record ring has RECORD_RING_DEPTH = 4,096
+records in one RAM. Each ring holds four reservations of the largest frame,
+so a large frame can be walked while another large frame and the smaller
+frames after it are still being emitted.
+
+At a cluster's entry the walk side reserves the header, then writes the
+entry and the first side upward after it. When the first side ends, the
+header receives its length and whether a second side follows. The emitter
+reads the first side backward and the second side forward as the walk writes
+it, so a cluster runs from one end to the other and consecutive hits are
+neighbors. Each entry holds the hit's payload position and length, so the
+emitter reads only the ID stack and the payload, at one word per cycle. A
+hit's words may run on into the next payload segment, and the emitter
+follows them there.
 
 The walk side also accumulates each cluster (count, charge, peak, extents,
 sum(q*c), sum(q*b), flags) and feeds a pipelined restoring divider, one
-quotient bit per stage, for both centroids. Records go to the buffer's record
-RAM in cluster order. The walk writes the buffer that the emitter may be
-reading, so the single-port RAMs give the write priority and the emitter
-reads ahead through a small FIFO.
+quotient bit per stage, for both centroids. Records go to the record ring in
+cluster order over all frames, and the emitter prefetches them in the same
+order without knowing frame boundaries.
+
+Only the frame being walked keeps its descriptor in flops. At the end of its
+walk its summary (the frame record fields, the hit count, the payload segment
+count and the cluster count) enters the frame queue, a FIFO of
+EMIT_FRAMES = 4,096 entries in a RAM behind two head flops. A summary reaches
+the head two cycles after the walk ends when the queue is empty. The walk
+side counts the headers and records written and the end of the written ID
+stack over all frames. A header or record that appears while the emitter's
+frame is still being walked belongs to that frame. Once the walk has ended,
+the summary at the head of the queue gives the frame's cluster count, and the
+emitter pops it with the frame record. The frame record, hit count and
+segment count travel with the frame's last item to the output, and the frame
+done pulse carries the counts back to ctl. 4,096 queued frames give the
+output at least 8,192 beats of work, more than the longest walk of 5,121
+cycles, so a full frame queue never idles the output.
+
+The walk writes the ring RAM that the emitter may be reading. The single-port
+RAMs give the write priority and the emitter repeats its read in the next
+cycle. The walk writes at most two ID entries and one record per five cycles,
+and the emitter reads ahead through small FIFOs, so the output loses no beat.
 
 Budgets
 -------
@@ -238,8 +317,8 @@ Budgets
    * - logic per stage
      - one 32-bit add or one 16x16 multiply, plus a mux
    * - input
-     - one word per cycle while a payload slot, queue room and a context
-       are available
+     - one word per cycle while the payload (F) and the commit queue have
+       room
    * - walk
      - five cycles per hit
    * - drain
@@ -272,19 +351,27 @@ Budgets
      - both
    * - pointer table
      - 2
-     - 1,024 x 17
+     - 1,024 x 19
      - F
-   * - payload slot
-     - 3
-     - 8,192 x 64
+   * - payload segment
+     - 12
+     - 2,048 x 64
      - F
-   * - ID stack
+   * - commit queue
      - 2
-     - 2,048 x 18
+     - 1,024 x 71 (F), 1,024 x 52 (S)
+     - both
+   * - ID stack ring
+     - 4
+     - 2,048 x 20
      - F
-   * - record RAM
-     - 2
-     - 1,024 x 128
+   * - record ring
+     - 1
+     - 4,096 x 128
+     - both
+   * - frame queue
+     - 1
+     - 4,096 x 65
      - both
 
 Clock, reset and power
@@ -296,3 +383,14 @@ each frame context's pending register and encoder sit behind their own clock
 gate, enabled while the context holds a frame and in the cycle its fill is
 granted. Pipeline flops load only when their stage holds valid data, and a
 RAM is enabled only on an access.
+
+Every RAM built from macros has a clock gate per row of macros inside
+``hrl_ram_sp``, enabled only in a cycle in which that row is read or written.
+The macros of a frame context that holds no frame, of a free payload segment
+and of a ring RAM that no frame uses therefore see no clock edge, and the
+macro clock power follows the access rate instead of the clock rate. INIT and
+scrub writes are accesses like any other. The cell banks are clocked while
+reset is held, because INIT starts in reset and writes cell 0 until reset is
+released. Every other gate stays closed in reset. The read data of a macro
+RAM is held in flops on the free-running clock, so no consumer depends on a
+macro output between clock edges.

@@ -8,6 +8,17 @@ its severity, the fix and the test or run that covers it. Test names are the
 cases of ``dv/tests/cases/hrl_cases.py``, run by ``make test`` in both builds
 unless the row says otherwise.
 
+The frame flow was changed later to remove two rate weaknesses found by
+measurement (P-1, P-2): the commit queue was made to hold a whole frame, the
+emission buffers became rings shared by consecutive frames, and the macro
+clocks were gated. The changed plan was reviewed in the same way before its
+RTL was written (R3-1 to R3-6). Cases traced and found sound in that review:
+equal frames of 1 to 1,024 hits in S, equal singleton frames of two or more
+hits in F, size ramps, zero-hit frames back to back, the commit queue at any
+pattern of pushes and pops, reservations straddling a ring end, a stalled
+output with every ring and queue full, aborts with two frames queued, and
+reset with the queue holding frames.
+
 Cases traced and found sound in the first review: straight tracks, channel
 turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
 branch, a 2x2 block, singletons, entry selection right after a cluster ends,
@@ -120,3 +131,75 @@ reset and a TBIN_SHIFT write in mid-frame.
      - throughput_s (S, 15-sample hits, input always valid: one word per
        cycle). The specification states the remaining stall when a frame is
        larger than the next one
+   * - P-1
+     - high
+     - Frames of one hit in S took about 16 cycles each where the output needs
+       eight beats. An emission buffer was held from the start of its walk to
+       the end of its emission, so the walk, accumulation, divider and
+       emission latencies of every second frame were paid in series.
+     - The emission buffers became rings shared by consecutive frames. A
+       walk waits only for room for its own reservation.
+     - rate_n1, rate_n2, rate_n3, rate_n4, rate_one_sample_n1 (both builds)
+   * - P-2
+     - high
+     - In S a frame larger than the next stalled the input by up to five
+       cycles per hit of the difference, because the four-entry commit queue
+       could not hold the frame after next while its context was walked. At
+       W = 5n this was never made up.
+     - The commit queue holds 2,048 entries in RAM, so a whole frame waits in
+       it and the input is held back only by the three limits of the
+       specification.
+     - rate_random, rate_alternate, rate_ramp (both builds)
+   * - R3-1
+     - high
+     - F, frames of one hit: each of the three payload slots was held for
+       about 36 cycles from the frame's first word to its last beat, so a
+       frame took at least 12 cycles against the output bound of 9 (0.42
+       words per cycle against 0.56).
+     - The payload became a ring of 12 segments of 2,048 words. A frame
+       starts on the next free segment and takes up to four, and segments are
+       freed in frame order. Small frames then hold one segment each, so up
+       to 12 are in flight.
+     - rate_n1, rate_n2, rate_one_sample_n1 (F); flow_ring_wrap
+   * - R3-2
+     - high
+     - Rings of 4,096 ID entries and 2,048 records held exactly two
+       reservations of 1,024 hits. With 1,024-hit chains and one-hit frames
+       alternating, the next large frame waited for the previous one's
+       emission (0.50 against 0.72).
+     - The rings hold 8,192 ID entries and 4,096 records, room for three
+       maximum reservations and more.
+     - rate_alternate, flow_rings_full
+   * - R3-3
+     - high
+     - An emit frame queue of 8 entries: a 1,024-hit chain followed by seven
+       small frames made the next large frame wait for the chain's last
+       beat, and the output then idled for most of that frame's walk.
+     - Up to 4,096 frames are held between walk start and emission end. 4,096
+       queued frames give the output at least 8,192 beats of work, more
+       than the longest walk.
+     - flow_chain_small
+   * - R3-4
+     - medium
+     - s_axis_tready depended only on queue room and payload room, both of
+       which read as free during reset, so a word offered in reset was
+       accepted.
+     - s_axis_tready is also gated by a ready flop that is reset low, and
+       commits wait for INIT.
+     - flow_reset_queue, reset_init (no word accepted in reset)
+   * - R3-5
+     - high
+     - With the macro clock gated by the access, the read-tracking flop of
+       the RAM wrapper on the gated clock stayed set after the last read, so
+       the commit-queue head could load the same entry twice.
+     - The tracking and hold flops run on the free-running clock and only
+       the array clock is gated. An assertion ties the tracking flop to the
+       previous cycle's read.
+     - every case (assertion in the RAM wrapper checker); flow_queue_full
+   * - R3-6
+     - low
+     - A power assertion defined idle by contents would fire in INIT and on
+       the first write into an empty ring part.
+     - Idle is defined by ownership: no frame granted to the context, INIT
+       done, no frame holding the segment.
+     - power_low, power_full and every case with the macro clock checker
