@@ -4,10 +4,12 @@ SHELL := /bin/bash
 HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 SYN_DIR := $(HRL_ROOT)/syn
 SYN_ROOT := $(HRL_ROOT)/build/syn
+PNR_ROOT := $(HRL_ROOT)/build/pnr
 
 BUILDS := F S
 NUM_CORES ?= 4
 STA ?= sta
+OPENROAD ?= openroad
 
 lower = $(shell echo $(1) | tr FS fs)
 
@@ -18,7 +20,13 @@ flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 results = $(SYN_ROOT)/$(1)/results/asap7/hrl_$(call lower,$(1))/base
 
-.PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean
+# the layout runs at the reduced size from the same config
+pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(1)).mk \
+	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout
+
+.PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
+	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -43,5 +51,52 @@ $(addprefix sta-,$(BUILDS)): sta-%:
 	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/hrl_sta.tcl > $(SYN_ROOT)/$*/sta.log 2>&1
 	cat $(SYN_ROOT)/$*/summary.txt
 
+# Detailed routing of one build takes over 17 GB, so the builds are laid out one at a time.
+.NOTPARALLEL: pnr
+
+# layout to the final report, at the reduced size
+pnr: $(addprefix pnr-,$(BUILDS))
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-report
+
+$(addprefix pnr-,$(BUILDS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_ROOT)/$*
+	mkdir -p $(PNR_ROOT)/$*
+	cd $(PNR_ROOT)/$* && start=$$(date +%s) && \
+	  { $(call pnr_flow,$*) finish > $(PNR_ROOT)/$*/flow.log 2>&1 || \
+	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout of build $* failed"; exit 1; }; } && \
+	  echo $$(( $$(date +%s) - start )) > $(PNR_ROOT)/$*/pnr_seconds.txt
+
+# one table row per build and corner, every build reported before a failure is returned
+corner_libs = $$($(call pnr_flow,$(1)) -s print-$(2)_LIB_FILES | sed 's/^$(2)_LIB_FILES: //')
+
+pnr-report:
+	status=0; \
+	for build in $(BUILDS); do \
+	  rm -f $(PNR_ROOT)/$$build/pnr_summary.txt; \
+	  HRL_PNR_ROOT=$(PNR_ROOT) HRL_BUILD=$$build \
+	    HRL_LIBS_WC="$(call corner_libs,F,WC)" HRL_LIBS_BC="$(call corner_libs,F,BC)" \
+	    $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
+	    > $(PNR_ROOT)/report_$$build.log 2>&1 || status=1; \
+	done; \
+	HRL_HEADER=1 $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
+	  > $(PNR_ROOT)/summary.txt; \
+	for build in $(BUILDS); do \
+	  if test -s $(PNR_ROOT)/$$build/pnr_summary.txt; then \
+	    cat $(PNR_ROOT)/$$build/pnr_summary.txt >> $(PNR_ROOT)/summary.txt; \
+	  else \
+	    echo "FAIL build $$build: no report, see $(PNR_ROOT)/report_$$build.log" >> $(PNR_ROOT)/summary.txt; \
+	    status=1; \
+	  fi; \
+	done; \
+	cat $(PNR_ROOT)/summary.txt; \
+	exit $$status
+
+# synthesis alone at the layout size, for the gate-level test without a layout
+$(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(PNR_ROOT)/$*
+	cd $(PNR_ROOT)/$* && $(call pnr_flow,$*) synth > $(PNR_ROOT)/$*/synth.log 2>&1
+
 clean:
-	rm -rf $(SYN_ROOT)/F $(SYN_ROOT)/S
+	rm -rf $(SYN_ROOT)/F $(SYN_ROOT)/S $(PNR_ROOT)

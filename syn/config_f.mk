@@ -1,4 +1,5 @@
 HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+HRL_SIZE ?= full
 
 export DESIGN_NAME = hrl_top
 export DESIGN_NICKNAME = hrl_f
@@ -7,6 +8,13 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(addprefix $(HRL_ROOT)/,$(filter %.sv,$(file < $(HRL_ROOT)/rtl/hrl_f.f)))
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(HRL_ROOT)/syn/constraint_f.sdc
+
+# the layout is placed and routed at 256 hits a frame, synthesis alone at full size
+ifeq ($(HRL_SIZE),layout)
+export VERILOG_DEFINES += -DHRL_LAYOUT
+else ifneq ($(HRL_SIZE),full)
+$(error HRL_SIZE must be full or layout)
+endif
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -21,10 +29,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # corners
 export CORNER = WC
 export CORNERS = WC BC
+# the fakeram Liberty has no corners, so memory paths take the same figures at WC and BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# wide channels keep rows between the macros, where clock buffers are placed
+export MACRO_PLACE_HALO = 5 2
