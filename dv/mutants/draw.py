@@ -213,7 +213,7 @@ def main():
     datapath = [entry for entry in datapath if entry not in taken]
 
     new_rows = []
-    next_id = len(rows) + 1
+    next_id = max((int(row.split("|")[1].strip()[1:]) for row in rows), default=0) + 1
     for kind, pool, count in (("control", control, args.control),
                               ("datapath", datapath, args.datapath)):
         for entry in shuffled(pool, f"{args.seed}:{kind}", count):

@@ -4,10 +4,12 @@ Every row below is a deliberate one-line fault in the RTL. Rows M01 to M30 were 
 `dv/mutants/draw.py --seed hrl-mutants-1`. Rows M31 to M39 were drawn with `--seed hrl-mutants-2
 --control 4 --datapath 5` and row M40 with `--seed hrl-mutants-3 --control 1 --datapath 0`, after
 the rows whose lines were gone (M05, M10, M13, M14, M15, M18, M22, M23, M24 and M26) had left the
-table. The script picks the lines with `shuf` from a seeded random source and the fault from a fixed
-list of operators, and classifies each line as control or datapath. `make mutants` applies each row
-to its own copy of `rtl/` and runs the named test case there. A row is removed only when it does not
-build or its line is gone. Later draws only add rows.
+table. Row M36 of that draw did not build and left the table, and row M41 was drawn with `--seed
+hrl-mutants-4 --control 0 --datapath 1` in its place. The script picks the lines with `shuf` from a
+seeded random source and the fault from a fixed list of operators, and classifies each line as
+control or datapath. `make mutants` applies each row to its own copy of `rtl/` and runs the named
+test case there. A row is removed only when it does not build or its line is gone. Later draws only
+add rows.
 
 | id | file:line | old text | new text | kind | test |
 |---|---|---|---|---|---|
@@ -31,13 +33,13 @@ build or its line is gone. Later draws only add rows.
 | M28 | rtl/hrl_emit_stack.sv:335 | `sum_bin_lo_s1 = {1'b0, entry_s1 ? '0 : moment_bin_lo} + {1'b0, product_bin_s1[MOMENT_LO_W-1:0]};` | `sum_bin_lo_s1 = {1'b1, entry_s1 ? '0 : moment_bin_lo} + {1'b0, product_bin_s1[MOMENT_LO_W-1:0]};` | datapath | F/topologies |
 | M29 | rtl/hrl_walk.sv:233 | `assign walk_store_cell_ctx = slot_hit_s0.ctx;` | `assign walk_store_cell_ctx = 1'b0;` | datapath | F/random_mix |
 | M30 | rtl/hrl_emit_stack.sv:341 | `cluster_charge <= (entry_s1 ? '0 : cluster_charge) + CLUSTER_CHARGE_W'(charge_s1);` | `cluster_charge <= (entry_s1 ? '0 : cluster_charge) - CLUSTER_CHARGE_W'(charge_s1);` | datapath | F/smoke |
-| M31 | rtl/hrl_ctl.sv:443 | `ctx_busy_s0[x] = (ctx_state_s1[x] != CTX_FREE);` | `ctx_busy_s0[x] = (ctx_state_s1[x] == CTX_FREE);` | control | TBD |
-| M32 | rtl/hrl_ctl.sv:140 | `out_of_reset_s1 <= 1'b1;` | `out_of_reset_s1 <= 1'b0;` | control | TBD |
-| M33 | rtl/hrl_emit_axis.sv:106 | `emit_ctl_frame_done   <= taken && out_beat.side.frame_last;` | `emit_ctl_frame_done   <= taken \|\| out_beat.side.frame_last;` | control | TBD |
-| M34 | rtl/hrl_ingest_parse.sv:289 | `frame_overflow_next = 1'b1;` | `frame_overflow_next = 1'b0;` | control | TBD |
-| M35 | rtl/hrl_ingest_commit.sv:136 | `assign collision_c1 = store_cell_rdata[ctx_c1][bank_c1].valid;` | `assign collision_c1 = 1'b0;` | datapath | TBD |
-| M36 | rtl/hrl_walk.sv:188 | `assign row_bin[0] = slot_hit_s0.position.bin;` | `assign row_bin[1] = slot_hit_s0.position.bin;` | datapath | TBD |
-| M37 | rtl/hrl_emit_read.sv:276 | `item_push_data.hit = 1'b1;` | `item_push_data.hit = 1'b0;` | datapath | TBD |
-| M38 | rtl/hrl_ctl.sv:378 | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 - done_hits_s0;` | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 + done_hits_s0;` | datapath | TBD |
-| M39 | rtl/hrl_ingest_commit.sv:150 | `assign ingest_store_row_ctx = ctx_c1;` | `assign ingest_store_row_ctx = 1'b1;` | datapath | TBD |
-| M40 | rtl/hrl_hitbuf.sv:96 | `if (fill_ptr_req[ctx]) begin` | `if (!(fill_ptr_req[ctx])) begin` | control | TBD |
+| M31 | rtl/hrl_ctl.sv:443 | `ctx_busy_s0[x] = (ctx_state_s1[x] != CTX_FREE);` | `ctx_busy_s0[x] = (ctx_state_s1[x] == CTX_FREE);` | control | F/smoke |
+| M32 | rtl/hrl_ctl.sv:140 | `out_of_reset_s1 <= 1'b1;` | `out_of_reset_s1 <= 1'b0;` | control | F/smoke |
+| M33 | rtl/hrl_emit_axis.sv:106 | `emit_ctl_frame_done   <= taken && out_beat.side.frame_last;` | `emit_ctl_frame_done   <= taken \|\| out_beat.side.frame_last;` | control | F/smoke |
+| M34 | rtl/hrl_ingest_parse.sv:289 | `frame_overflow_next = 1'b1;` | `frame_overflow_next = 1'b0;` | control | F/overflow_keep |
+| M35 | rtl/hrl_ingest_commit.sv:136 | `assign collision_c1 = store_cell_rdata[ctx_c1][bank_c1].valid;` | `assign collision_c1 = 1'b0;` | datapath | F/smoke |
+| M37 | rtl/hrl_emit_read.sv:276 | `item_push_data.hit = 1'b1;` | `item_push_data.hit = 1'b0;` | datapath | F/smoke |
+| M38 | rtl/hrl_ctl.sv:378 | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 - done_hits_s0;` | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 + done_hits_s0;` | datapath | F/drain_topology |
+| M39 | rtl/hrl_ingest_commit.sv:150 | `assign ingest_store_row_ctx = ctx_c1;` | `assign ingest_store_row_ctx = 1'b1;` | datapath | F/smoke |
+| M40 | rtl/hrl_hitbuf.sv:96 | `if (fill_ptr_req[ctx]) begin` | `if (!(fill_ptr_req[ctx])) begin` | control | F/smoke |
+| M41 | rtl/hrl_ingest_parse.sv:303 | `samples_left_next = samples_left_s1 - SamplesPerWord;` | `samples_left_next = samples_left_s1 + SamplesPerWord;` | datapath | TBD |
