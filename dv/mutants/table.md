@@ -42,4 +42,4 @@ add rows.
 | M38 | rtl/hrl_ctl.sv:378 | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 - done_hits_s0;` | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 + done_hits_s0;` | datapath | F/drain_topology |
 | M39 | rtl/hrl_ingest_commit.sv:150 | `assign ingest_store_row_ctx = ctx_c1;` | `assign ingest_store_row_ctx = 1'b1;` | datapath | F/smoke |
 | M40 | rtl/hrl_hitbuf.sv:96 | `if (fill_ptr_req[ctx]) begin` | `if (!(fill_ptr_req[ctx])) begin` | control | F/smoke |
-| M41 | rtl/hrl_ingest_parse.sv:303 | `samples_left_next = samples_left_s1 - SamplesPerWord;` | `samples_left_next = samples_left_s1 + SamplesPerWord;` | datapath | TBD |
+| M41 | rtl/hrl_ingest_parse.sv:303 | `samples_left_next = samples_left_s1 - SamplesPerWord;` | `samples_left_next = samples_left_s1 + SamplesPerWord;` | datapath | F/smoke |
