@@ -200,7 +200,7 @@ clean:
 	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) \
 	  $(addprefix $(BUILD_DIR)/,$(UNIT_BENCHES))
 
--include dv/mutants/mutants.mk formal/formal.mk dv/coverage.mk syn/power.mk dv/gls/gls.mk
+-include dv/mutants/mutants.mk formal/formal.mk formal/emit.mk dv/coverage.mk syn/power.mk dv/gls/gls.mk
 
 # full-size synthesis and slow-corner timing, outside CI
 .PHONY: synth

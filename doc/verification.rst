@@ -2,22 +2,26 @@ Horley-TCE verification
 =======================
 
 The block is verified at the top level against one transaction-level
-reference model, ``dv/model/hrl_model.py``, written from
-``doc/interface.rst`` without reference to the RTL. For every case the model
+reference model, ``dv/model/hrl_model.py``, written from the interface
+specification without reference to the RTL. For every case the model
 gives the exact output stream of each epoch and the register values read
-after each quiesce. The directed testbench ``dv/tb/hrl_tb.sv`` drives the
-case, compares every output beat and register read, and fails on a mismatch,
-a bound assertion or its cycle watchdog. The walk and the emitter, the two
-hardest units, also have testbenches of their own in ``dv/tests/walk`` and
-``dv/tests/emit``, each with an independent expected-value computation.
+after each quiesce. Under traffic it gives only the STATUS bits that read
+zero at every time (4, 6 and 7, and 5 in S), and it refuses any other read
+that is not preceded by a quiesce. The directed testbench ``dv/tb/hrl_tb.sv``
+drives the case, compares every output beat and register read, and fails on
+a mismatch, a bound assertion or its cycle watchdog. The walk and the
+emitter, the two hardest units, also have testbenches of their own in
+``dv/tests/walk`` and ``dv/tests/emit``, each with an independent
+expected-value computation.
 
 Test cases
 ----------
 
-The cases are defined in ``dv/tests/cases/hrl_cases.py`` and written out by
-``dv/model/hrl_mkcases.py``. Every case runs in both builds from random flop
-and RAM state, with an input gap and an output stall probability drawn from a
-hash of its name, unless the case sets its own traffic shape.
+The cases are defined in the modules ``dv/tests/cases/hrl_cases*.py`` and
+written out by ``dv/model/hrl_mkcases.py``. Every case runs in both builds
+from random flop and RAM state, with an input gap and an output stall
+probability drawn from a hash of its name, unless the case sets its own
+traffic shape.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +32,8 @@ hash of its name, unless the case sets its own traffic shape.
      - a track, a 2x2 block with a collision, a null frame
    * - random_mix
      - 40 frames of 1 to 1,024 hits back to back, with a TBIN_SHIFT change,
-       so both contexts, both emission buffers and all three payload slots
-       are in use
+       so both contexts, the commit queue, the emission rings and several
+       payload segments are in use
    * - topologies
      - singletons, straight and diagonal tracks, turn-backs, rings,
        branches, 2x2 blocks, collisions
@@ -61,20 +65,127 @@ hash of its name, unless the case sets its own traffic shape.
    * - back_to_back_small
      - many 16-hit frames of two-word hits, zero gap between walks
    * - reset_fill, reset_walk, reset_emit, reset_init, reset_scrub
-     - reset in each state under traffic, then normal frames, with a beat and
-       an APB access in the first cycle allowed after reset
+     - reset in each state under traffic, then normal frames. reset_init
+       resets twice inside INIT
    * - throughput_s, throughput_f
      - input acceptance at full load against the rates of the
        specification
+   * - rate_n1 to rate_n1024
+     - 210 equal frames of 1, 2, 3, 4, 8, 16, 64 or 1,024 hits of 15
+       samples, placed as random clusters, measured against the rate bound
+   * - rate_random, rate_alternate, rate_ramp
+     - 210 frames of 15-sample hits in random sizes from 1 to 1,024, in
+       1,024 and 1 hits by turns, and in sizes rising from 1 to 1,024 and
+       falling back, measured against the rate bound
+   * - rate_one_sample_n1, rate_one_sample_n64
+     - 210 frames of 1 or 64 one-sample hits, measured against the rate
+       bound
    * - stall_long
      - 15-sample hits at full load with the output stalled for 5,000 cycles
        between frames
    * - power_low, power_full
      - realistic frames at 10% and at full input load for the power checker
+   * - flow_ring_wrap
+     - about 2,700 frames that take the ID stack ring, the cluster record
+       ring and the payload segments round at least three times, with at
+       least three reservations straddling the end of each. Frames of 1 to 4
+       segments are placed to straddle the last segment, and a 1,024-hit
+       frame of eight-word hits holds a dropped hit and null words
+   * - flow_rings_full
+     - three rounds under a 40,000-cycle output stall, with long single
+       clusters and one-hit frames. Two-word hits fill the rings first,
+       eight-word hits fill the payload segments first (F), and the last
+       stall starts while the previous round is still leaving. In the first
+       round, and in F the second, the words that the buffers can hold must
+       be taken within a bound worked out from the specification
+   * - flow_chain_small
+     - 1,024-hit single clusters, each followed by about 850 one-hit and
+       zero-hit frames and runs of null frames with a frame end every cycle
+   * - flow_queue_full
+     - under a stalled output, the rings full with four 1,024-hit frames, two
+       more in the contexts and the commit queue filled to exactly 2,048
+       entries, then 7,000 null frames back to back, then the queue split
+       between two frames at other sizes, each with a fill-time bound
+   * - flow_abort_queued
+     - frames with a reserved word type after 400 hits and at the first
+       word, an overflow under the drop policy and a loss of step on a bad
+       count, all while earlier frames wait in the commit queue
+   * - flow_reset_queue
+     - a FILL reset with one frame walking, one in its context and one and a
+       half in the queue, then again with an aborted frame first in the queue
+   * - flow_reset_scrub
+     - a SCRUB reset while the first frame still walks and two frames wait in
+       the queue
+   * - flow_reset_rings_full
+     - a FILL reset under a stalled output with the rings full, two frames in
+       the contexts and two in the queue
+   * - flow_status
+     - STATUS and FRAMES_IN at idle after loads of every kind, STATUS bits
+       fixed at zero read in mid-frame, under a stalled output and with null
+       frames queued, then STATUS at idle after the rings were full
+
+The flow_reset cases start every epoch with a one-hit frame, so a word is
+offered from the first edge after rst_n rises and meets the first cycle after
+INIT.
 
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
 and each unbranched component leaves as exactly one cluster.
+
+Reset edges
+-----------
+
+The testbench follows rst_n with its own count of rising edges since the
+release, so the logic is in reset while rst_n is low and until the second
+rising edge after it rises. It drives the following at every reset, the
+reset at the start of a case included:
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - stimulus
+     - check
+   * - rst_n low, to the first edge after it rises
+     - a one-sample header with tlast on s_axis, m_axis_tready random
+     - the case fails if no word is offered in a cycle of this window
+   * - logic in reset
+     - the first word of the epoch from the first edge after rst_n rises, if
+       the epoch starts with one. An ID read whose access phase starts in
+       reset
+     - the case fails on any handshake on s_axis, m_axis or APB
+   * - first cycle out of reset
+     - the ID read completes, then a STATUS read
+     - ID value, INIT_BUSY set
+   * - first cycle after INIT (cycle 2,048 out of reset)
+     - a STATUS read whose access phase falls on this cycle. The testbench
+       takes the APB 16 cycles ahead, so no other access can move it
+     - pready high, pslverr low and INIT_BUSY clear in that cycle. The case
+       fails when a reset runs past this cycle without such a read
+
+A stream master may raise tvalid only from the first edge after reset
+release, so the header is withdrawn on that edge and never held after it.
+The count of resets, of second synchronizer cycles with a word offered and
+of reads on the first cycle after INIT is printed on a ``reset access``
+line. The top checker asserts in addition that s_axis_tready, m_axis_tvalid
+and pready are low in reset, that s_axis_tready stays low during INIT and
+that a word offered in the first cycle after INIT is accepted.
+
+Rate measurement
+----------------
+
+The rate cases run with the output ready and the input valid in every cycle.
+The model works out the ideal schedule of the interface specification
+(section Sustained rates) from the accepted hits and words of each frame and
+from the length of its own expected output of that frame, and passes the
+bound over frames 10 to 209 (j = 9, m = 209) to the testbench. The testbench
+measures the output-side rate between the last output beats of frames 9 and
+209 and the input-side rate between their last input words. It prints both
+with the bound on a ``throughput`` line, which ``make figures`` collects, and
+fails the case when either is below 98% of the bound. A case also fails when
+its window does not hold the words and beats that the model expects, or when
+tvalid or tready was low inside the window. The output beats are compared
+with the model and the label check runs as in every other case.
 
 Checkers
 --------
@@ -85,14 +196,204 @@ handshakes, APB4, the commit queue and the emitter FIFOs, source exclusivity
 on every bank, the walk slot (five cycles, at most seven cell accesses, no
 bank access for a collision hit, release 5n cycles after take, zero gap
 between walks), the encoder latency, the clock gates and the flop enables of
-idle contexts, and the sequencing of contexts, emission buffers and payload
-slots. Their cover properties form the cover points of the test plan, and
+idle contexts, and the sequencing of contexts, emission rings and payload
+segments. Their cover properties form the cover points of the test plan, and
 ``make coverage`` fails if any is never hit.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
 whose clock gate is open, and the cell-bank accesses of fill and walk. It
 prints the average enabled-flop fraction and the accesses per hit at the end
 of each case.
+
+Formal proof of the walk
+------------------------
+
+The walk is proved with SymbiYosys at the formal size (define ``HRL_SMALL``:
+16 channels, 8 bins, 16 hits). The harness ``formal/hrl_walk_formal.sv`` holds
+the real hrl_walk, hrl_idstore with its scrub unit, and one hrl_pend with its
+encoder per context. The sources are read with ``SYNTHESIS`` defined, so every
+RAM is the flop array of the synthesis build. In place of ingest and hrl_ctl,
+the harness drives a free commit sequence and the frame sequencing, bound only
+by the rules of the interface specification:
+
+* A commit reads the hit's cell, then in the next cycle writes the cell
+  (unless an earlier hit of the frame owns it), the hit table row and the pend
+  bit. The next read follows one cycle later. Hits are numbered from 0, and
+  channel, bin and the number of hits (0 to 16) are free.
+* Frames use the contexts alternately. Commits start after INIT, and in a
+  context only from the cycle after the release cycle of its previous walk.
+* ctl_walk_frame_valid offers the next frame in order, at the earliest four
+  cycles after its last commit write, so that its first walk slot starts at
+  least COMMIT_WALK_CYCLES after that write, and holds it until the take.
+
+The harness also fixes the following, which the proof therefore leaves out:
+
+* Charge and peak of a hit carry its context and hit number, and the pointer
+  input is tied to zero. These values only pass through the walk.
+* ctl_pend_gate_en is held high and the library clock gate is replaced by a
+  wire, so the pend flops load on every edge. The gating is checked by the
+  store checker in simulation.
+* No frame is aborted. ctl_store_scrub_start and ctl_pend_clear_all are tied
+  low, so the scrub and the clear of a whole pend register are not covered.
+* The RAMs keep their read data after a write, as the flop arrays do. The
+  walk never reads a RAM that a commit writes (property ctx_cells and
+  ctx_rows), and the simulation model scrambles that data.
+
+The harness keeps its own record of each committed hit and of the hits
+handed to emit, and runs the walk-order procedure of the specification on it.
+The properties are immediate assertions in the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - once_in_frame, once_new, once_all
+     - every committed hit is handed to emit exactly once, and all of them
+       before the release
+   * - data_position, data_row
+     - channel, bin, collision flag, charge and peak of a handed hit are those
+       committed under its hit number in the walked context
+   * - cluster_neighbors
+     - consecutive hits of a cluster are neighbors, and the first hit of a
+       second side is a neighbor of the entry
+   * - order_hit, order_flags
+     - hits, entry and side marks and the end flags follow the walk-order
+       procedure, including the re-check of the return hit
+   * - ctx_cells, ctx_pend, ctx_rows
+     - bank accesses and pend clears stay in the walked context, and a row
+       read leaves it only for the next frame's entry in the last slot or
+       from idle
+   * - release_time, release_due, release_zero
+     - the release comes exactly 5n cycles after the take (drain 5n + 1), and
+       in the take cycle for a frame of zero hits
+   * - take_valid, take_after_release, frame_events
+     - a frame is taken only when offered and after the previous release,
+       and frame start and end reach emit in the cycles the specification
+       gives
+   * - store_commit_read
+     - the store returns the owner of the cell that a commit reads
+
+The ``prove`` task of ``formal/hrl_walk.sby`` is an unbounded proof by
+1-induction with smtbmc and bitwuzla. The base case checks the state after
+reset, and the step shows that every state meeting all assertions leads only
+to states meeting them. For the step to hold, the harness carries helper
+invariants (``inv_*``), which are proved in the same run:
+
+* The harness keeps an owner map, cell by cell, updated by its commits and by
+  the walk's visits. The cell banks equal the map, a valid entry names a
+  pending non-collision hit at that cell, and every such hit has its entry.
+* A pend bit is set exactly when its hit is committed and neither handed to
+  emit nor in the current slot after its clear. The encoder levels hold the
+  highest bit of their input, except in the two cycles after a change.
+* Each committed hit's table row equals the harness record.
+* Context states, frame order, the commit in flight and the walk state agree.
+  The slot phase and hit, the visit count, the frame length, the neighbor
+  rows read, the neighbor and return registers and the next hit chosen equal
+  the values of the walk-order procedure for the current phase, and the
+  number of hits handed to emit equals the slot number.
+
+The step is solved with bitwuzla; yices and boolector do not finish it
+within 15 minutes. The ``cover`` task checks that the harness can reach the
+interesting cases from reset. It adds assumptions that make the environment
+act as early as allowed and fix the frame contents: a null frame, a frame of
+seven hits with a track entered in its middle (a second side) and a ring of
+four whose return hit fails its re-check, and a frame of 16 hits in a line
+with a collision, taken in the release cycle of a context-1 frame. One cover
+statement collects these events. Both tasks run at once under ``make
+formal``, which prints the method of each and fails on any result but PASS.
+
+Each property also runs in simulation under ``make test``, as concurrent
+assertions of the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - hrl_walk_checker
+     - hrl_store_checker (hrl_store_walk_checker, bound into hrl_top)
+   * - exactly once
+     - hit_once, frame_all_hits, release_visited_all, release_pend_empty
+     - a_emit_committed_once, a_release_all_emitted, a_pend_is_committed
+   * - data of the walked context
+     - visit_one_context, access_context, row_read_context
+     - a_emit_row, a_commit_context_free
+   * - neighbors
+     - cluster_neighbors
+     -
+   * - release at 5n
+     - release_after_5n, release_due, zero_frame_passes
+     -
+
+The walk order itself is checked in simulation by the walk testbench.
+
+Formal proof of emit
+--------------------
+
+The harness ``hrl_emit_formal`` drives ``hrl_emit`` in build F at the formal size
+(``HRL_SMALL``: 16 channels, 8 bins and 16 hits, so an ID stack ring of 128 entries,
+a record ring of 64 records, 64 frames in emission and a payload of 12 segments of
+32 words). The walk side is free within the rules of the unit interface. A frame
+carries 0 to 16 hits, a hit event comes at least five cycles after the previous one
+and at least three cycles after its frame starts, the flags of consecutive hits form
+legal clusters (a collision hit is a cluster of its own and the last hit of a frame
+closes its cluster), a frame of zero hits starts and ends in one cycle, and any other
+frame ends after its last hit. A frame starts only when the rings have room for it as
+ctl grants it (2n ID entries, n records, at most EMIT_FRAMES frames), and
+``emit_ctl_frame_done`` frees the room with its hit count. m_axis_tready is free in
+every cycle.
+
+The solver picks one watched frame. Its hit v occupies words 8v to 8v + 7 of a
+128-word window of the payload ring at a base that the solver also picks, and the
+words of every other frame lie outside the window. The payload model returns the
+address of each word as its data, so every output beat names the hit and word it
+carries. Three parts of the model are abstracted. The RAM wrapper is replaced by a
+model with arbitrary initial contents and arbitrary read data after a write, the
+centroid divider keeps its latency but returns arbitrary quotients, and the hit
+positions, charges and peaks are zero. Record arithmetic is left to the emit unit
+testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - checks
+     - method
+     - result
+   * - prove
+     - output beat held while stalled, tlast exactly on the second word of every
+       frame record, frame records in the order their frames started, frame_done
+       one cycle after the last beat
+     - k-induction of depth 3 with 43 harness invariants
+     - proven for every reachable state, queue and ring wrap-around included
+       (5.0 minutes)
+   * - records
+     - the checks of prove, and the watched frame's record fields, its CLUSTERS
+       count and the hit and segment counts of its frame_done
+     - k-induction of depth 3 with 63 harness invariants
+     - proven for every reachable state (13 minutes, ``make formal-emit-full``)
+   * - cluster
+     - every word of the watched frame's hits leaves once and only inside its frame,
+       the first side in reverse walk order and then the second side in walk order,
+       each cluster record right after its cluster's last hit with the cluster's hit
+       count and COLLISION, cluster_sent after it, payload reads within the 12
+       segments, and the checks of records
+     - bounded model check from reset (abc bmc3)
+     - no failure in 15 cycles from reset (40 seconds), which reaches the first hit
+       words of the first frame only. Not a proof, see Known issues
+   * - cover
+     - a watched frame of three hits in two clusters, the first with both sides
+     - cover of a directed run
+     - second side reached in cycle 15 (10 seconds)
+   * - cover_frame
+     - the same run to the start of the second cluster and to the frame record
+     - cover of a directed run
+     - reached in cycles 30 and 37 (12 minutes, ``make formal-emit-full``)
+
+The same checks run in simulation as the concurrent assertions of
+``hrl_emit_order_checker``, which is bound to ``hrl_emit`` in both builds. It builds
+the expected stream from the walk events, takes the expected payload words from the
+emitter's own payload reads, and compares every output beat.
 
 Other runs
 ----------
@@ -106,10 +407,130 @@ Other runs
      - line and branch coverage of the RTL over every case in both builds,
        target 90%, exclusions with a reason in ``dv/coverage_waivers.txt``
    * - ``make formal``
-     - SymbiYosys proofs on the walk at the small size (``formal/``)
+     - SymbiYosys proofs on the walk and on emit at the small size
+       (``formal/``)
    * - ``make mutants``
      - the 30 deliberate test bugs of ``dv/mutants/table.md``, each applied
        to a copy of the RTL and run against its named case
    * - ``make power``
-     - OpenSTA ``report_power`` on the synthesized F netlist with activity
-       from the power_low and power_full cases
+     - OpenSTA ``report_power`` on the synthesized netlist of each build with
+       activity from the power_low and power_full cases
+   * - ``make pnr``
+     - placement and routing of both builds at 256 hits a frame, see Layout
+   * - ``make gls``
+     - the case smoke on the layout-size netlist of each build in Icarus,
+       see Layout
+
+Layout
+------
+
+Both builds are placed and routed with the stock OpenROAD flow for ASAP7,
+from the same configuration (``syn/config_f.mk``, ``syn/config_s.mk``) and
+constraints (``syn/constraint_f.sdc``, ``syn/constraint_s.sdc``) that
+``make synth`` uses. At full size both builds are well over 40,000 cells, so
+the layout is made at a reduced size. The define ``HRL_LAYOUT`` sets frames
+of up to 256 hits (HIT_W = 8) and keeps all 256 channels and 64 bins, so the
+cell banks, the pending registers and the walk keep their full size and only
+the arrays indexed by hit number shrink. The make variable
+``HRL_SIZE=layout`` adds the define. ``make synth`` always runs at full size.
+
+The macros are placed automatically with a halo of 5 um at the sides and
+2 um at the top and bottom (``MACRO_PLACE_HALO = 5 2``). The 10 um channels
+between neighbouring macros keep standard-cell rows. With a 2 um halo the
+macros form solid walls and the clock buffers placed between them cannot be
+legalized.
+
+``make pnr`` runs the flow for each build to the end of the final report:
+floorplan with automatic macro placement, placement, clock tree, global and
+detailed routing, fill, extraction and the final report. The work folders
+are ``build/pnr/F`` and ``build/pnr/S``. The builds are laid out one after
+the other, because detailed routing of one build takes more than 17 GB. A report script then reads the
+flow's logs, its final metrics and the routed database with its extracted
+parasitics, and prints one row per build and corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - meaning
+     - pass
+   * - routed
+     - every net of the final database has wires
+     - yes
+   * - drc
+     - router violations after the last detailed-route iteration
+     - 0
+   * - setup_ps, hold_ps
+     - worst setup and hold slack of data and clock-gate enable pins
+     - 0 or more
+   * - recov_ps, remov_ps
+     - worst recovery and removal slack at the asynchronous reset pins
+     - 0 or more
+   * - cells, area_um2, macros
+     - standard cells, total area and macro count from the final report
+     - printed
+   * - flow_s
+     - wall time of the flow for the build
+     - printed
+
+The script fails when a log, report or metric it needs is missing or cannot
+be parsed, when a check has no path at a corner, and on any failing column.
+
+Timing
+~~~~~~
+
+The clock is 2,083 ps (480 MHz) at both corners. WC uses the slow RVT
+Liberty files (SS) and BC the fast ones (FF). Every input but the clock has
+a maximum delay of 30% of the period and a minimum delay of 0, is driven by
+a BUFx2 cell, and every output has the same delays and a 2 fF load.
+
+The port delays are taken from the clock at the clock pin of the reset
+synchronizer (``-reference_pin``), not from the clock port. The clock tree of
+the block has an insertion delay of about 0.7 ns at BC and 1 ns at WC, and
+the parent balances its own tree against it. Timed from the clock port
+instead, every input fails hold by the insertion delay and the hold buffers
+then break input setup. Before the clock tree is built the reference pin has
+no latency, so the two forms give the same result.
+
+The clock gates map to ICGx1 cells under synthesis. Their Liberty setup and
+hold arcs on the enable pin make each gate a clock-gating check end point,
+so the gate enables are timed like any other data pin at both corners.
+
+rst_n is asserted asynchronously and released through the two-flop reset
+synchronizer, so the port has a false path. The synchronizer output drives
+the reset pins of the design. Its recovery and removal checks are reported
+from the routed design, where the flow has buffered the reset tree.
+
+The fakeram7_2048x39 macro has one Liberty file without corners. Both
+corners read the same file, so paths into and out of the macros use the same
+macro figures (about 0.22 ns clock to output and 0.05 ns setup) at WC and
+BC. Only the standard cells on these paths change with the corner.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gls`` runs the case ``smoke`` on the synthesized netlist of the layout
+run of each build (``1_2_yosys.v`` in ``build/pnr/<build>``), at the layout
+size. The synthesis step is run first if the netlist is missing or older
+than the RTL. ``GLS_STAGE=final`` takes the routed netlist of the last
+``make pnr`` instead. The case has at most a few hits per frame, so its
+expected output is the same at both sizes, and the testbench fails on any
+frame with more than 256 hit headers.
+
+The netlist runs in Icarus Verilog with the ASAP7 cell models of the flow
+(``*RVT*.v`` and ``empty.v``) and without delays. The memories use the
+project's own model of fakeram7_2048x39 in ``dv/gls/``, since the platform's
+model ORs write data into the array. The model is single-port with
+registered read data. Its contents start unknown, its output is unknown
+after a write and after a cycle without ce_in, and an unknown enable, write
+enable or address makes the whole array unknown.
+
+Every flop and memory word starts unknown and rst_n starts unknown, then is
+held low for four cycles. The testbench ``dv/gls/hrl_gls_tb.sv`` drives the
+case's input words with random gaps and its APB accesses, applies random
+output backpressure, compares every output beat and register read with the
+model's files, and checks from the first cycle after reset release that
+s_axis_tready, m_axis_tvalid, m_axis_tlast, pready and pslverr are never
+unknown. Inputs change 0.1 ns after the rising edge and outputs are sampled
+0.05 ns before it. The test prints PASS or FAIL, and the make target fails
+unless the log holds PASS and no FAIL.

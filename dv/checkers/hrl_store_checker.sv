@@ -278,6 +278,129 @@ module hrl_store_idle_checker
 
 endmodule
 
+// committed hits against pend bits and walk events, across the units
+module hrl_store_walk_checker
+  import hrl_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       ingest_store_row_en,
+    input logic                       ingest_store_row_ctx,
+    input logic     [      HIT_W-1:0] ingest_store_row_addr,
+    input hit_row_t                   ingest_store_row_wdata,
+    input logic     [    NUM_CTX-1:0] ctl_pend_clear_all,
+    input logic     [   MAX_HITS-1:0] pend_walk_pending    [NUM_CTX],
+    input logic     [    NUM_CTX-1:0] walk_pend_clear_en,
+    input logic     [      HIT_W-1:0] walk_pend_clear_hit,
+    input frame_desc_t                ctl_walk_frame,
+    input logic                       walk_ctl_frame_take,
+    input logic                       walk_ctl_release,
+    input logic                       walk_ctl_release_ctx,
+    input logic                       walk_emit_hit_valid,
+    input walk_hit_t                  walk_emit_hit
+);
+
+  logic [MAX_HITS-1:0] committed_q[NUM_CTX];
+  logic [MAX_HITS-1:0] pending_q[NUM_CTX];
+  logic [MAX_HITS-1:0] emitted_q[NUM_CTX];
+  hit_row_t row_q[NUM_CTX][MAX_HITS];
+  logic walking_q;
+  logic walk_ctx_q;
+  logic nonzero_take;
+  logic [MAX_HITS-1:0] commit_mask;
+  logic [MAX_HITS-1:0] clear_mask;
+  logic [MAX_HITS-1:0] emit_mask;
+  hit_row_t emit_row;
+
+  assign nonzero_take = walk_ctl_frame_take && ctl_walk_frame.hits != '0;
+  assign commit_mask = MAX_HITS'(1) << ingest_store_row_addr;
+  assign clear_mask = MAX_HITS'(1) << walk_pend_clear_hit;
+  assign emit_mask = MAX_HITS'(1) << walk_emit_hit.hit;
+  assign emit_row = row_q[walk_ctx_q][walk_emit_hit.hit];
+
+  // frame under walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walking_q  <= 1'b0;
+      walk_ctx_q <= 1'b0;
+    end else if (nonzero_take) begin
+      walking_q  <= 1'b1;
+      walk_ctx_q <= ctl_walk_frame.ctx;
+    end else if (walk_ctl_release) begin
+      walking_q <= 1'b0;
+    end
+  end
+
+  // committed, pending and emitted hits per context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        committed_q[ctx] <= '0;
+        pending_q[ctx]   <= '0;
+        emitted_q[ctx]   <= '0;
+      end
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (ctl_pend_clear_all[ctx] || (walk_ctl_release && walking_q && walk_ctx_q == 1'(ctx))) begin
+          committed_q[ctx] <= '0;
+          pending_q[ctx]   <= '0;
+          emitted_q[ctx]   <= '0;
+        end else begin
+          if (ingest_store_row_en && ingest_store_row_ctx == 1'(ctx)) begin
+            committed_q[ctx] <= committed_q[ctx] | commit_mask;
+          end
+          pending_q[ctx] <= (pending_q[ctx]
+              | (ingest_store_row_en && ingest_store_row_ctx == 1'(ctx) ? commit_mask : '0))
+              & ~(walk_pend_clear_en[ctx] ? clear_mask : '0);
+          if (walk_emit_hit_valid && walking_q && walk_ctx_q == 1'(ctx)) begin
+            emitted_q[ctx] <= emitted_q[ctx] | emit_mask;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingest_store_row_en) begin
+      row_q[ingest_store_row_ctx][ingest_store_row_addr] <= ingest_store_row_wdata;
+    end
+  end
+
+  // a pend bit is set exactly while its hit is committed and not yet visited
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    a_pend_is_committed :
+    assert property (@(posedge clk) disable iff (!rst_n) pend_walk_pending[ctx] == pending_q[ctx]);
+  end
+
+  // a commit goes to a context that holds no walked frame and no other hit of that number
+  a_commit_context_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingest_store_row_en |->
+      !(walking_q && walk_ctx_q == ingest_store_row_ctx)
+      && (committed_q[ingest_store_row_ctx] & commit_mask) == '0);
+
+  // every committed hit is handed to emit once, with the row committed in its own context
+  a_emit_committed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_emit_hit_valid |->
+      walking_q && (committed_q[walk_ctx_q] & emit_mask) != '0
+      && (emitted_q[walk_ctx_q] & emit_mask) == '0);
+
+  a_emit_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_emit_hit_valid |->
+      walk_emit_hit.channel == emit_row.channel && walk_emit_hit.bin == emit_row.bin
+      && walk_emit_hit.collision == emit_row.collision && walk_emit_hit.charge == emit_row.charge
+      && walk_emit_hit.peak == emit_row.peak);
+
+  a_release_all_emitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_ctl_release && walking_q |->
+      walk_ctl_release_ctx == walk_ctx_q && emitted_q[walk_ctx_q] == committed_q[walk_ctx_q]
+      && pending_q[walk_ctx_q] == '0);
+
+endmodule
+
 bind hrl_idstore hrl_idstore_checker u_idstore_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -341,4 +464,23 @@ bind hrl_top hrl_store_idle_checker u_store_idle_checker (
     .scrub_cell_req  (u_idstore.scrub_cell_req),
     .walk_cell_req   (u_idstore.walk_cell_req),
     .fill_cell_req   (u_idstore.fill_cell_req)
+);
+
+bind hrl_top hrl_store_walk_checker u_store_walk_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .ingest_store_row_en   (ingest_store_row_en),
+    .ingest_store_row_ctx  (ingest_store_row_ctx),
+    .ingest_store_row_addr (ingest_store_row_addr),
+    .ingest_store_row_wdata(ingest_store_row_wdata),
+    .ctl_pend_clear_all    (ctl_pend_clear_all),
+    .pend_walk_pending     (pend_walk_pending),
+    .walk_pend_clear_en    (walk_pend_clear_en),
+    .walk_pend_clear_hit   (walk_pend_clear_hit),
+    .ctl_walk_frame        (ctl_walk_frame),
+    .walk_ctl_frame_take   (walk_ctl_frame_take),
+    .walk_ctl_release      (walk_ctl_release),
+    .walk_ctl_release_ctx  (walk_ctl_release_ctx),
+    .walk_emit_hit_valid   (walk_emit_hit_valid),
+    .walk_emit_hit         (walk_emit_hit)
 );

@@ -116,6 +116,10 @@ module hrl_walk_checker
   assert property (walk_ctl_release && !zero_take |->
       elapsed_q == ELAPSED_W'(WALK_SLOT_CYCLES) * ELAPSED_W'(frame_hits_q));
 
+  release_due :
+  assert property (walking_q && elapsed_q == ELAPSED_W'(WALK_SLOT_CYCLES) * ELAPSED_W'(frame_hits_q)
+      |-> walk_ctl_release && !zero_take);
+
   release_visited_all :
   assert property (walk_ctl_release && !zero_take |->
       visited_q == frame_hits_q && walk_ctl_release_ctx == frame_ctx_q);
@@ -211,6 +215,12 @@ module hrl_walk_checker
       store_walk_row_rdata.channel == position_channel
       && store_walk_row_rdata.bin == position_bin
       && !store_walk_row_rdata.collision);
+
+  // A row read leaves the walked context only for the next frame's entry, once every hit is visited.
+  row_read_context :
+  assert property (walk_store_row_en && !(walking_q && walk_store_row_ctx == frame_ctx_q) |->
+      ctl_walk_frame_valid && walk_store_row_ctx == ctl_walk_frame.ctx
+      && (!walking_q || visited_q == frame_hits_q));
 
   // candidates
   row_read_pending :
