@@ -1176,7 +1176,8 @@ module hrl_walk_formal
         if (ctx_state[ctx] == CTX_SCRUB) begin
           inv_scrub_ctx : assert (scrub_busy_q && scrub_ctx_q == 1'(ctx));
         end
-        inv_since : assert (since_change[ctx] != '0);
+        inv_since : assert (since_change[ctx] != '0
+                            && (since_change[ctx] != AGE_W'(1) || change_groups[ctx] != '0));
 
         // pend register and encoder
         inv_pend : assert (pend_walk_pending[ctx] == pending[ctx]);
