@@ -222,6 +222,10 @@ by the rules of the interface specification:
   channel, bin and the number of hits (0 to 16) are free.
 * Frames use the contexts alternately. Commits start after INIT, and in a
   context only from the cycle after the release cycle of its previous walk.
+* A frame can be aborted at the end of its fill. When the scrub unit is free,
+  earlier frame first, ctl_store_scrub_start with the frame's hit count and
+  ctl_pend_clear_all clear it, and after store_ctl_scrub_done it is offered
+  as a frame of zero hits.
 * ctl_walk_frame_valid offers the next frame in order, at the earliest four
   cycles after its last commit write, so that its first walk slot starts at
   least COMMIT_WALK_CYCLES after that write, and holds it until the take.
@@ -233,8 +237,6 @@ The harness also fixes the following, which the proof therefore leaves out:
 * ctl_pend_gate_en is held high and the library clock gate is replaced by a
   wire, so the pend flops load on every edge. The gating is checked by the
   store checker in simulation.
-* No frame is aborted. ctl_store_scrub_start and ctl_pend_clear_all are tied
-  low, so the scrub and the clear of a whole pend register are not covered.
 * The RAMs keep their read data after a write, as the flop arrays do. The
   walk never reads a RAM that a commit writes (property ctx_cells and
   ctx_rows), and the simulation model scrambles that data.
@@ -273,6 +275,8 @@ The properties are immediate assertions in the harness.
        gives
    * - store_commit_read
      - the store returns the owner of the cell that a commit reads
+   * - scrub_done
+     - the scrub of an aborted frame reports done after its last cell clear
 
 The ``prove`` task of ``formal/hrl_walk.sby`` is an unbounded proof by
 1-induction with smtbmc and bitwuzla. The base case checks the state after
@@ -280,9 +284,10 @@ reset, and the step shows that every state meeting all assertions leads only
 to states meeting them. For the step to hold, the harness carries helper
 invariants (``inv_*``), which are proved in the same run:
 
-* The harness keeps an owner map, cell by cell, updated by its commits and by
-  the walk's visits. The cell banks equal the map, a valid entry names a
-  pending non-collision hit at that cell, and every such hit has its entry.
+* The harness keeps an owner map, cell by cell, updated by its commits, by
+  the walk's visits and by the scrub. The cell banks equal the map, a valid
+  entry names a non-collision hit at that cell that is pending or not yet
+  reached by the scrub, and every such hit has its entry.
 * A pend bit is set exactly when its hit is committed and neither handed to
   emit nor in the current slot after its clear. The encoder levels hold the
   highest bit of their input, except in the two cycles after a change.
@@ -291,17 +296,20 @@ invariants (``inv_*``), which are proved in the same run:
   The slot phase and hit, the visit count, the frame length, the neighbor
   rows read, the neighbor and return registers and the next hit chosen equal
   the values of the walk-order procedure for the current phase, and the
-  number of hits handed to emit equals the slot number.
+  number of hits handed to emit equals the slot number. The scrub pipeline
+  holds the row and cell of its current step.
 
-The step is solved with bitwuzla; yices and boolector do not finish it
+The step is solved with bitwuzla. Yices and boolector do not finish it
 within 15 minutes. The ``cover`` task checks that the harness can reach the
 interesting cases from reset. It adds assumptions that make the environment
-act as early as allowed and fix the frame contents: a null frame, a frame of
-seven hits with a track entered in its middle (a second side) and a ring of
-four whose return hit fails its re-check, and a frame of 16 hits in a line
-with a collision, taken in the release cycle of a context-1 frame. One cover
-statement collects these events. Both tasks run at once under ``make
-formal``, which prints the method of each and fails on any result but PASS.
+act as early as allowed and fix the frame contents: a frame of two hits that
+is aborted and scrubbed, a frame of seven hits with a track entered in its
+middle (a second side) and a ring of four whose return hit fails its
+re-check, and a frame of 16 hits in a line with a collision, taken in the
+release cycle of a context-1 frame. One cover statement collects these
+events, which are all reached by step 82. Both tasks run at once under
+``make formal``, which prints the method of each and fails on any result but
+PASS. Each takes about five minutes on one core.
 
 Each property also runs in simulation under ``make test``, as concurrent
 assertions of the bound checkers.

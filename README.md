@@ -6,7 +6,8 @@ TPC with 256 pads. It takes frames of up to 1,024 hits over 64 time bins on a
 out again so that each cluster leaves as one contiguous, end-to-end ordered
 group. Build F sends the hits word for word with a two-word record after each
 cluster. Build S sends one summary record per cluster. Configuration and
-status use APB4. The target clock is 480 MHz on ASAP7.
+status use APB4. The target clock is 480 MHz on ASAP7. This is release 1.0
+(VERSION register 0x0001_0000).
 
 ```
             +------------+ commit  +---------------------------------+
@@ -20,7 +21,7 @@ status use APB4. The target clock is 480 MHz on ASAP7.
                   |                +----------+     +----------+
                   |                                      ^
                   |       +------------------------+     | payload (F)
-                  +------>| hrl_hitbuf: 3 slots    |-----+
+                  +------>| hrl_hitbuf: 12 segments|-----+
                           +------------------------+
             +-----------------------------------------------------+
  APB4 ----->| hrl_ctl: sequencing, INIT, scrub, registers         |
@@ -41,16 +42,20 @@ status use APB4. The target clock is 480 MHz on ASAP7.
 - Cluster records with charge, peak, extents, flags and charge-weighted
   centroids from a pipelined divider. Frame records with sequence number,
   counts and flags.
-- Two frame contexts, two emission buffers and three payload slots, with a
-  commit queue that lets the input run ahead of a context still being
-  walked.
+- Input held back only by the output, the walk and the two frame contexts,
+  for any sequence of frame sizes. A commit queue of 2,048 entries holds a
+  whole frame while its context is still walked, the ID stack and record
+  rings are shared by consecutive frames, and the F payload is a ring of 12
+  segments of 2,048 words.
+- Every memory macro row is clocked only in a cycle in which it is accessed,
+  so an idle context, payload segment or ring part sees no clock edge.
 - APB4 registers: identification, control, status, counters and drain
   measurement. The C header is `sw/hrl_tce_regs.h`.
 
 The specification is `doc/interface.rst`, the design is described in
 `doc/architecture.rst`, `doc/design_review.rst` lists the review
 findings and the tests that cover them, and `doc/verification.rst` gives the
-test plan.
+test plan and the proofs.
 
 ## Running
 
@@ -59,30 +64,34 @@ make lint     # Verilator -Wall and slang, both builds
 make test     # reference-model cases in both builds, label check, model self-tests
 make elab     # Yosys elaboration, latch, loop and driver checks, both builds
 make coverage # line, branch and cover-point coverage over every case
-make formal   # SymbiYosys proof of the walk at the small size
+make formal   # SymbiYosys proofs of the walk and of emit at the small size
 make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
-make power    # OpenSTA report_power from simulation activity (outside CI)
+make power    # OpenSTA report_power from simulation activity, both builds (outside CI)
+make pnr      # placement and routing of both builds at 256 hits a frame (outside CI)
+make gls      # gate-level test from X of the layout-size netlists in Icarus (outside CI)
 ```
 
-`.ci/run` installs what these need and runs every target but synth and
-power. The EDA tools
-(Verilator 5.052, slang, Yosys with read_slang) and the OpenROAD flow
+`.ci/run` installs what these need and runs lint, test, elab, coverage,
+formal and mutants. The EDA tools (Verilator 5.052, slang, Yosys with
+read_slang, SymbiYosys, Icarus Verilog, OpenROAD) and the OpenROAD flow
 platform files, read through `FLOW_HOME`, are expected on the machine.
 
 ## Verification
 
 The reference model (`dv/model/hrl_model.py`) is written from the
 specification alone and produces the exact output stream and register values
-for each case of `dv/tests/cases/hrl_cases.py`. The testbench
-(`dv/tb/hrl_tb.sv`) drives the case with random input gaps and output
-backpressure, from random flop and RAM state, compares every output beat,
-runs the APB accesses and resets of the case, and stops on a cycle watchdog.
-Checker modules with concurrent assertions are bound into every unit and the
-top (`dv/checkers/`). Every F case also passes a check with
-`scipy.ndimage.label` that each cluster lies in one component and each
-unbranched component leaves as one cluster. The walk has a unit testbench of
-its own in `dv/tests/walk/`.
+for each case of `dv/tests/cases/hrl_cases*.py`. It also computes each rate
+case's bound from the ideal schedule of the specification
+(`dv/model/hrl_rate.py`). The testbench (`dv/tb/hrl_tb.sv`) drives the case
+with random input gaps and output backpressure, from random flop and RAM
+state, compares every output beat, runs the APB accesses and resets of the
+case, offers a word throughout every reset, reads STATUS in the first cycle
+after INIT, and stops on a cycle watchdog. Checker modules with concurrent
+assertions are bound into every unit and the top (`dv/checkers/`). Every F
+case also passes a check with `scipy.ndimage.label` that each cluster lies in
+one component and each unbranched component leaves as one cluster. The walk
+and emit units have testbenches of their own in `dv/tests/`.
 
 ## Measured results
 
@@ -91,46 +100,133 @@ measured it.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | all pass, label check included | all pass | `make test` |
+| top-level cases against the model, both builds | 183 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
-| S input at W = 5n, frame sizes rising, output ready | 15,530 beats in 15,530 cycles | one word per cycle | `make test` (throughput_s) |
-| F input, equal n and W, output ready: end-entry tracks, mid-entry tracks, scattered singletons | 7,680 beats in 7,719, 7,680 and 7,976 cycles | within W / (W + 2C + 2) (bounds 7,768, 7,768, 10,828) | `make test` (throughput_f) |
-| enabled-flop fraction at 10% input load | 4.73% (F), 3.70% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 10.12% (F), 8.18% (S) | for comparison | `make test` (power_full) |
+| sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
+| enabled-flop fraction at 10% input load | 4.42% (F), 3.64% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 10.39% (F), 8.60% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
-| line and branch coverage, both builds | 99.4% of line blocks, 99.8% of branches, every cover point hit | 90% | `make coverage` |
-| deliberate test bugs (30 one-line RTL mutants) | 29 killed, 1 proved equivalent (M24), none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| walk proof at 16 channels, 8 bins, frames of up to 3 hits | bounded, passes to depth 36; every cover reached | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
-| synthesis, F | 65,410 cells, 56 fakeram7_2048x39 macros, 196,442 um2, worst setup slack +670 ps | 2,083 ps at the slow corner | `make synth` |
-| synthesis, S | 59,954 cells, 28 macros, 101,775 um2, worst setup slack +674 ps | 2,083 ps at the slow corner | `make synth` |
-| power, F, slow corner, 480 MHz | 82.9 mW at 10% load, 84.1 mW at full load | printed | `make power` |
+| macro rows clocked per cycle | 0.93 of 66 (F), 0.45 of 36 (S) at 10% load; 7.92 (F), 4.09 (S) at full load | no edge to a RAM that no frame holds (bound assertions) | `make test` (power_low, power_full) |
+| line and branch coverage, both builds | 100.0% of 331 line points, 99.8% of 556 branch points (F and S merged), every cover point hit | 90% | `make coverage` |
+| deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts; cover reached at step 78 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
+| emit proof at 16 channels, 8 bins, 16 hits | frame order, tlast, output hold and frame done proved unbounded (3-induction, build F); hit and cluster order bounded to 15 cycles only, see known issues | each hit once, end-to-end order, frames in order | `make formal` |
+| synthesis, F, full size | 71,989 cells, 66 fakeram7_2048x39 macros, 230,862 um2, worst setup slack +412 ps | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S, full size | 61,834 cells, 36 macros, 128,862 um2, worst setup slack +421 ps | 2,083 ps at the slow corner | `make synth` |
+| power, F, slow corner, 480 MHz | 13.3 mW at 10% load, 23.0 mW at full load; macros 71.5% and 77.6% of it (8.5 mW of macro leakage) | printed | `make power` |
+| power, S, slow corner, 480 MHz | 8.0 mW at 10% load, 12.6 mW at full load; macros 63.0% and 68.3% of it (4.6 mW of macro leakage) | printed | `make power` |
+| layout, F, 256 hits a frame | not routed. Best of two runs: after clock tree synthesis, worst setup slack +0.4 ps and hold +0.2 ps at WC on the RTL before the rate change; −124 ps setup (135 end points) and 61 hold violations on this RTL. See known issues | routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
+| layout, S, 256 hits a frame | not routed (detailed routing did not finish in the session). After global routing on this RTL: worst setup slack +19.3 ps at WC, no setup or hold violation, 30 macros. See known issues | routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
+| gate-level test from X, layout-size netlist | PASS in both builds (case smoke, 61 and 28 output beats) | PASS, control outputs known from the first cycle after reset | `make gls` |
+
+Sustained input with the output always ready and the input always valid, in
+words per cycle, measured at the output over frames 10 to 209 as the
+specification defines it, against the bound of the ideal schedule
+(`make test`, cases rate_*). The limit column names the term of the schedule
+that sets the bound.
+
+| case | F measured | F bound | F limit | S measured | S bound | S limit |
+|---|---|---|---|---|---|---|
+| 15 samples, n = 1 | 0.5556 | 0.5556 | output | 0.6250 | 0.6250 | output |
+| 15 samples, n = 2 | 0.6693 | 0.6693 | output | 1.0030 | 1.0000 | input |
+| 15 samples, n = 3 | 0.7353 | 0.7353 | output | 1.0003 | 1.0000 | input |
+| 15 samples, n = 4 | 0.7831 | 0.7831 | output | 1.0000 | 0.9990 | output |
+| 15 samples, n = 8 | 0.8634 | 0.8634 | output | 1.0000 | 0.9990 | output |
+| 15 samples, n = 16 | 0.8977 | 0.8977 | output | 1.0000 | 1.0000 | input |
+| 15 samples, n = 64 | 0.9388 | 0.9388 | output | 1.0000 | 1.0000 | input |
+| 15 samples, n = 1,024 | 0.9381 | 0.9381 | output | 1.0000 | 1.0000 | input |
+| random sizes 1 to 1,024 | 0.9416 | 0.9416 | output | 0.9470 | 0.9462 | output |
+| alternating 1,024 and 1 | 0.7144 | 0.7144 | output | 0.7144 | 0.7144 | context |
+| rising then falling ramp | 0.9408 | 0.9409 | output | 0.9914 | 0.9906 | output |
+| 1 sample, n = 1 | 0.3077 | 0.3077 | context | 0.2500 | 0.2500 | output |
+| 1 sample, n = 64 | 0.4000 | 0.4000 | walk | 0.4000 | 0.4000 | walk |
+
+A measured figure can exceed its bound by a few parts in a thousand, because
+the window starts and ends on output beats while the ideal schedule counts
+whole frames. Before the commit queue, the rings and the payload segments,
+the same cases measured 38% to 92% of their bounds for n of 1 to 4, random
+and alternating sizes.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
-enables and clock gates themselves, over 9,222 flop bits in F (synthesis keeps
-8,844 flops). Synthesis slack is taken after synthesis with ideal clocks and
-without the reset-synchronizer paths, which are timed only once the reset tree
-is buffered. About 95% of the power figure is the clock power that the
-fakeram Liberty model charges every macro on every cycle, so it barely changes
-with load.
+enables and clock gates themselves, over 10,171 flop bits in F and 8,624 in S.
+Synthesis slack is taken after synthesis with ideal clocks and without the
+reset-synchronizer paths, which are timed only once the reset tree is
+buffered. Every macro row sits behind its own clock gate, opened only in a
+cycle in which the row is read or written, so macro clock power follows the
+access rate. Most of the remaining macro power is the leakage of the fakeram
+Liberty model, which does not depend on load. Before the gates, the same target
+gave 82.9 mW at 10% load and 84.1 mW at full load in F.
+
+The layout is made at 256 hits a frame (the define `HRL_LAYOUT`, make variable
+`HRL_SIZE=layout`) with all 256 channels and 64 bins, from the same config and
+SDC as `make synth`, because both builds are over 40,000 cells at full size.
+Only the arrays indexed by hit number shrink, so the cell banks, the pending
+registers and the walk keep their full size. Ports are timed against the
+clock at the reset synchronizer with 30% of the period as the maximum and 0
+as the minimum delay. The fakeram Liberty has no corners, so memory paths use
+the same figures at WC and BC. `make gls` runs the case smoke on the
+synthesized netlist of each build at the layout size, in Icarus, from X, with
+the project's own model of the fakeram macro.
 
 ## Known issues
 
-- In S a frame with more hits than the next one stalls the input for up to
-  five cycles per hit of the difference, as the specification states, since
-  the frame after next must wait for its context.
-- The arrays are built from fakeram7_2048x39 macros only, so most macro bits
-  are unused (cell banks use 11 of 39 bits, 1,024-deep arrays half of the
-  depth) and the macros take 96% of the area.
-- The macro clocks are not gated, so the power figure is dominated by macro
-  clock power at any load.
-- `make pnr` (placement, routing, both corners, hold with real clocks, gate-level
-  test from X) is not built. Timing is checked after synthesis at the slow
-  corner only.
-- Frames of very few hits are limited by the per-frame latency of the walk,
-  record and emission chain rather than by the walk slot. A probe during
-  development saw about 16 cycles per one-hit frame in S, below the stated
-  min(1, W / 5n). No make target measures this yet.
-- The formal proof of the walk (`make formal`) is bounded: depth 36, frames of
-  at most three hits, with spec-level models of the banks, hit table and pend
-  register. Rings need four hits and are covered by simulation only.
+- `make pnr` has not produced a routed layout of either build. Two runs were
+  made at 256 hits a frame. The first, on the RTL before the rate change,
+  stopped in routing because detailed routing of one build needs about 18 GB
+  and the two builds ran at once (the target now runs them one after the
+  other). The second, on this RTL, reached detailed routing in S (worst setup
+  slack +19.3 ps at WC after global routing, no setup or hold violation) and
+  was stopped at 30% of the first routing pass, at 19.8 GB, to leave memory
+  for the test run; F was stopped after clock tree synthesis. Router DRC, hold
+  after routing and the BC corner are therefore not measured, and the
+  gate-level test has run on the synthesized netlist only, not on a routed
+  one.
+- F misses timing after clock tree synthesis at 256 hits a frame: worst setup
+  slack −124 ps (period 2,207 ps) and 61 hold violations at WC. The worst path
+  runs from a cell-bank read-data flop through the walk's neighbour choice to
+  the enable of the clock gate in front of the next bank's macro, which must
+  arrive before the clock reaches the gate, earlier than the macro's own
+  clock. Opening each context's bank gates for the whole walk instead of per
+  access, or registering the next bank request, would remove it. Neither is
+  done.
+- At 256 hits a frame F is 52,063 cells after synthesis and S 42,232, so the
+  reduced size does not bring either build under 40,000 cells. Layout unit by
+  unit was not tried.
+- The order of a frame's hits and clusters at the emit output is checked
+  formally only by bounded model checking, 15 cycles from reset (make formal,
+  emit task cluster). That reaches the first hit words of the first frame, but
+  no reversed first side of two or more hits (about 20 cycles), no cluster
+  record (about 25), no frame with hits behind another one and no wrap of the
+  ID stack or record ring. Two attempts at an unbounded result did not close.
+  abc pdr on the whole harness was still undecided after 25 minutes, with 12
+  of 17 outputs open. k-induction closes for the frame checks (tlast, frame
+  order, output hold, frame_done, and the watched frame's record and counts)
+  with 43 and 63 harness invariants, but the cluster checks would also need
+  invariants on the ID stack ring contents, the walker, the item queue and the
+  beats in flight. The same checks run in simulation in the bound checker
+  hrl_emit_order_checker, in every case of make test and in the emit unit
+  testbench, where all three rings wrap several times.
+- The emit proof covers build F only. Build S has no ID stack, and its frame
+  and record order is checked in simulation by the same checker.
+- The proof of the watched frame's record (emit task records, 13 minutes) and
+  the cover that runs a watched frame to its frame record (emit task
+  cover_frame, 12 minutes) run with make formal-emit-full, not in CI.
+- The arrays are built from fakeram7_2048x39 macros only, so many macro bits
+  are unused (cell banks use 11 of 39 bits) and the macros take 96% of the
+  area in F and 94% in S.
+- The 16 cell-bank macros are clocked in every cycle while reset is held,
+  because INIT writes cell 0 from reset on. It is harmless, but costs macro
+  power during a long reset.
+- The emit accumulators (moment sums and cluster charge) have no reset. A
+  gate-level run from X on an earlier netlist showed an unknown centroid bit
+  from X pessimism in Icarus; the current netlists pass.
+- s_axis_tready falls up to four entries before the commit queue is full,
+  because the ready flop reserves room for two words of two entries each and
+  ignores a pop in the same cycle. No rate case is affected.
+- The power checker counts about 100 emit flop bits more than synthesis keeps
+  (10,171 against about 10,045 in F after optimization), so the enabled-flop
+  fraction it prints is low by about 1% of its value.
+- STATUS.EMIT_BUSY and STATUS.PAYLOAD_BUSY are compared with the model only at
+  idle. Under traffic only the bits that the specification fixes at zero are
+  checked.
