@@ -4,8 +4,6 @@ EMIT_FORMAL_FULL_TASKS := records cover_frame
 
 .PHONY: formal-emit formal-emit-full
 
-formal: formal-emit
-
 # The tasks run at once. The cluster task is bounded, so its line gives the depth and never
 # reads as a pass; any other result but PASS fails.
 emit_formal_run = \

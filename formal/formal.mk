@@ -3,7 +3,9 @@ WALK_FORMAL_TASKS := prove cover
 
 .PHONY: formal formal-walk
 
-formal: formal-walk
+# the walk and emit proofs run side by side
+formal:
+	@$(MAKE) --no-print-directory -j2 formal-walk formal-emit
 
 # The tasks run at once. Each line names what its result means, and any result but PASS fails.
 formal-walk:

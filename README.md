@@ -110,7 +110,7 @@ measured it.
 | macro rows clocked per cycle | 0.93 of 66 (F), 0.45 of 36 (S) at 10% load; 7.92 (F), 4.09 (S) at full load | no edge to a RAM that no frame holds (bound assertions) | `make test` (power_low, power_full) |
 | line and branch coverage, both builds | 100.0% of 331 line points, 99.8% of 556 branch points (F and S merged), every cover point hit | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts; cover reached at step 78 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
+| walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | frame order, tlast, output hold and frame done proved unbounded (3-induction, build F); hit and cluster order bounded to 15 cycles only, see known issues | each hit once, end-to-end order, frames in order | `make formal` |
 | synthesis, F, full size | 71,989 cells, 66 fakeram7_2048x39 macros, 230,862 um2, worst setup slack +412 ps | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S, full size | 61,834 cells, 36 macros, 128,862 um2, worst setup slack +421 ps | 2,083 ps at the slow corner | `make synth` |
