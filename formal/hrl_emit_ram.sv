@@ -2,13 +2,15 @@
 // word in the next cycle and holds it until the next access, and a write leaves rdata arbitrary,
 // as the wrapper defines it.
 module hrl_ram_sp #(
-    parameter  int unsigned DEPTH  = 1024,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH        = 1024,
+    parameter  int unsigned WIDTH        = 32,
+    parameter  bit          GATE_BY_ADDR = 1'b1,
+    localparam int unsigned ADDR_W       = $clog2(DEPTH)
 ) (
     input  logic              clk,
     // verilator lint_off UNUSEDSIGNAL
     input  logic              rst_n,
+    input  logic              gate_en,
     // verilator lint_on UNUSEDSIGNAL
     input  logic              en,
     input  logic              we,

@@ -123,6 +123,7 @@ module hrl_emit
       ) u_idstack (
           .clk(clk),
           .rst_n(rst_n),
+          .gate_en(bank_write || bank_read),
           .en(bank_write || bank_read),
           .we(bank_write),
           .addr (bank_write ? stack_idstack_addr[STACK_BANK_ADDR_W-1:0]
@@ -155,6 +156,7 @@ module hrl_emit
   ) u_record (
       .clk  (clk),
       .rst_n(rst_n),
+      .gate_en(record_write || record_read),
       .en   (record_write || record_read),
       .we   (record_write),
       .addr (record_write ? stack_record_addr : read_record_addr),

@@ -54,6 +54,7 @@ module hrl_emit_frames
   ) u_ram (
       .clk  (clk),
       .rst_n(rst_n),
+      .gate_en(ram_write || ram_read),
       .en   (ram_write || ram_read),
       .we   (ram_write),
       .addr (ram_write ? write_index[INDEX_W-1:0] : read_index[INDEX_W-1:0]),

@@ -73,6 +73,7 @@ module hrl_hitbuf
     ) u_segment (
         .clk  (clk),
         .rst_n(rst_n),
+        .gate_en(word_req.en),
         .en   (word_req.en),
         .we   (word_req.we),
         .addr (word_req.addr),
@@ -110,6 +111,7 @@ module hrl_hitbuf
     ) u_ptr_table (
         .clk  (clk),
         .rst_n(rst_n),
+        .gate_en(ptr_req.en),
         .en   (ptr_req.en),
         .we   (ptr_req.we),
         .addr (ptr_req.addr),

@@ -154,6 +154,7 @@ module hrl_idstore
       ) u_bank (
           .clk  (clk),
           .rst_n(rst_n),
+          .gate_en(cell_req.en),
           .en   (cell_req.en),
           .we   (cell_req.we),
           .addr (cell_req.addr),
@@ -194,6 +195,7 @@ module hrl_idstore
     ) u_hit_table (
         .clk  (clk),
         .rst_n(rst_n),
+        .gate_en(row_req.en),
         .en   (row_req.en),
         .we   (row_req.we),
         .addr (row_req.addr),

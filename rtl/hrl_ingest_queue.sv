@@ -102,6 +102,7 @@ module hrl_ingest_queue #(
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
+        .gate_en(bank_write || bank_read),
         .en   (bank_write || bank_read),
         .we   (bank_write),
         .addr (bank_write ? write_index[BankAddrW:1] : read_index[BankAddrW:1]),

@@ -1,10 +1,12 @@
 module hrl_ram_sp #(
-    parameter  int unsigned DEPTH  = 1024,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH        = 1024,
+    parameter  int unsigned WIDTH        = 32,
+    parameter  bit          GATE_BY_ADDR = 1'b1,
+    localparam int unsigned ADDR_W       = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              gate_en,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -54,16 +56,20 @@ module hrl_ram_sp #(
       assign row_sel  = '0;
     end
 
-    // array rows, each on its own gated clock so that a macro sees an edge only when accessed
+    // Each row sits on its own gated clock. The gate enable must settle before the clock reaches
+    // the gate, ahead of the macro clock, so it is taken from gate_en, which users drive from
+    // flops, and decoded from the address only where the address comes from flops too.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
+      logic row_gate_en;
       logic row_gclk;
 
       assign row_en = en && (row_sel == ROW_W'(row));
+      assign row_gate_en = GATE_BY_ADDR ? gate_en && (row_sel == ROW_W'(row)) : gate_en;
 
       hrl_clkgate u_gate (
           .clk    (clk),
-          .en     (row_en),
+          .en     (row_gate_en),
           .test_en(1'b0),
           .gclk   (row_gclk)
       );
@@ -168,11 +174,13 @@ module hrl_ram_sp #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     // verilator lint_off UNUSEDSIGNAL
-    // a flop array holds no control state
+    // a flop array holds no control state and has no clock gate
     logic reset_unused;
+    logic gate_unused;
     // verilator lint_on UNUSEDSIGNAL
 
     assign reset_unused = rst_n;
+    assign gate_unused  = gate_en;
 
 `ifndef SYNTHESIS
 
