@@ -26,7 +26,8 @@ pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout
 
 .PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
-	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS))
+	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) \
+	$(addprefix pnr-stages-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -89,8 +90,24 @@ pnr-report:
 	    status=1; \
 	  fi; \
 	done; \
+	for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-stages-$$build >> $(PNR_ROOT)/summary.txt || status=1; \
+	done; \
 	cat $(PNR_ROOT)/summary.txt; \
 	exit $$status
+
+# run time and peak memory of every flow step, from the last line of its log
+$(addprefix pnr-stages-,$(BUILDS)): pnr-stages-%:
+	@logs=$(PNR_ROOT)/$*/logs/asap7/hrl_$(call lower,$*)/base; \
+	ls $$logs/*.log > /dev/null 2>&1 || { echo "FAIL build $*: no flow logs in $$logs"; exit 1; }; \
+	printf '%-5s %-28s %12s %10s\n' build step elapsed peak_mb; \
+	for log in $$logs/*.log; do \
+	  line=$$(grep -h 'Elapsed time:.*Peak memory' $$log | tail -n 1); \
+	  [ -n "$$line" ] || { echo "FAIL build $*: no run time in $$log"; exit 1; }; \
+	  elapsed=$$(echo "$$line" | sed 's/^Elapsed time: \([0-9:.]*\).*/\1/'); \
+	  peak=$$(echo "$$line" | sed 's/.*Peak memory: \([0-9]*\)KB.*/\1/'); \
+	  printf '%-5s %-28s %12s %10d\n' $* $$(basename $$log .log) $$elapsed $$((peak / 1024)); \
+	done
 
 # synthesis alone at the layout size, for the gate-level test without a layout
 $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
