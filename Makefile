@@ -40,7 +40,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1n
 	-j $(JOBS) --top-module hrl_tb -o Vhrl_tb
 
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-LIBERTY_FILES = $(LIBERTY_DIR)/fakeram7_2048x39.lib $(LIBERTY_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+LIBERTY_FILES = $(addprefix $(LIBERTY_DIR)/,fakeram7_2048x39.lib fakeram7_128x64.lib fakeram7_256x32.lib asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 
 .PHONY: all lint test elab tools cases sims runs labels pytest units covers figures summary clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS)) \

@@ -125,20 +125,20 @@ package hrl_pkg;
 
   // cluster record, word 0 then word 1
   typedef struct packed {
-    word_type_e           word_type;
-    logic                 collision;
-    logic                 frame_edge;
-    logic [1:0]           reserved_a;
-    logic [7:0]           channel_min;
-    logic [7:0]           channel_max;
-    logic [5:0]           bin_min;
-    logic [5:0]           bin_max;
-    logic                 reserved_b;
-    logic [10:0]          hit_count;
-    logic [SAMPLE_W-1:0]  peak;
+    word_type_e                  word_type;
+    logic                        collision;
+    logic                        frame_edge;
+    logic [1:0]                  reserved_a;
+    logic [7:0]                  channel_min;
+    logic [7:0]                  channel_max;
+    logic [5:0]                  bin_min;
+    logic [5:0]                  bin_max;
+    logic                        reserved_b;
+    logic [10:0]                 hit_count;
+    logic [SAMPLE_W-1:0]         peak;
     logic [CLUSTER_CHARGE_W-1:0] charge;
-    logic [CENTROID_W-1:0] channel_centroid;
-    logic [CENTROID_W-1:0] bin_centroid;
+    logic [CENTROID_W-1:0]       channel_centroid;
+    logic [CENTROID_W-1:0]       bin_centroid;
   } cluster_record_t;
 
   // frame record, word 0 then word 1
@@ -284,6 +284,110 @@ package hrl_pkg;
   function automatic logic [CELL_ADDR_W-1:0] cell_addr(input logic [CH_W-1:0] channel,
                                                        input logic [BIN_W-1:0] bin);
     return {channel[CH_W-1:1], bin[BIN_W-1:2]};
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RAM shapes: flops or one fakeram7 macro, tiled in rows (depth) and columns (width)
+  typedef enum int unsigned {
+    RAM_FLOPS,
+    RAM_2048X39,
+    RAM_256X256,
+    RAM_64X256,
+    RAM_128X64,
+    RAM_256X32,
+    RAM_256X34,
+    RAM_64X21,
+    RAM_64X25,
+    RAM_64X28
+  } ram_shape_e;
+
+  localparam int unsigned RAM_MACRO_SHAPES = 9;
+
+  typedef struct packed {
+    int unsigned words;
+    int unsigned bits;
+    int unsigned width_nm;
+    int unsigned height_nm;
+  } macro_size_t;
+
+  // Arrays of at most 64 words stay in flops, so the formal size reads no macro. A flop bit costs
+  // 0.6 um2 with its share of the write enables and read multiplexer. The halo is added on every
+  // side of a macro and must match MACRO_PLACE_HALO of the flow configs.
+  localparam int unsigned RAM_FLOP_DEPTH_MAX = 64;
+  localparam longint unsigned FLOP_BIT_AREA_NM2 = 600_000;
+  localparam longint unsigned MACRO_HALO_X_NM = 5_000;
+  localparam longint unsigned MACRO_HALO_Y_NM = 2_000;
+
+  function automatic macro_size_t macro_size(input ram_shape_e shape);
+    case (shape)
+      RAM_2048X39: return '{2048, 39, 20_330, 166_600};
+      RAM_256X256: return '{256, 256, 33_250, 84_000};
+      RAM_64X256:  return '{64, 256, 33_250, 46_800};
+      RAM_128X64:  return '{128, 64, 16_720, 21_600};
+      RAM_256X32:  return '{256, 32, 8_360, 42_000};
+      RAM_256X34:  return '{256, 34, 8_930, 42_000};
+      RAM_64X21:   return '{64, 21, 5_510, 11_200};
+      RAM_64X25:   return '{64, 25, 13_110, 6_000};
+      RAM_64X28:   return '{64, 28, 14_630, 6_000};
+      default:     return '0;
+    endcase
+  endfunction
+
+  // the tiling functions read part of the macro size
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned macro_rows(input macro_size_t size, input int unsigned depth);
+    return (depth + size.words - 1) / size.words;
+  endfunction
+
+  function automatic int unsigned macro_columns(input macro_size_t size, input int unsigned width);
+    return (width + size.bits - 1) / size.bits;
+  endfunction
+
+  // least area with halos, ties to fewer macros, so flops win a tie
+  function automatic ram_shape_e ram_shape(input int unsigned depth, input int unsigned width);
+    ram_shape_e best;
+    longint unsigned best_area;
+    int unsigned best_macros;
+    macro_size_t size;
+    int unsigned macros;
+    longint unsigned area;
+    best = RAM_FLOPS;
+    best_area = FLOP_BIT_AREA_NM2 * depth * width;
+    best_macros = 0;
+    if (depth > RAM_FLOP_DEPTH_MAX) begin
+      for (int unsigned index = 1; index <= RAM_MACRO_SHAPES; index++) begin
+        size = macro_size(ram_shape_e'(index));
+        macros = macro_rows(size, depth) * macro_columns(size, width);
+        area = longint'(macros) * (longint'(size.width_nm) + 2 * MACRO_HALO_X_NM)
+            * (longint'(size.height_nm) + 2 * MACRO_HALO_Y_NM);
+        if ((area < best_area) || ((area == best_area) && (macros < best_macros))) begin
+          best = ram_shape_e'(index);
+          best_area = area;
+          best_macros = macros;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // tiling of a macro RAM, zero for flops
+  function automatic int unsigned ram_rows(input int unsigned depth, input int unsigned width);
+    ram_shape_e shape;
+    shape = ram_shape(depth, width);
+    return (shape == RAM_FLOPS) ? 0 : macro_rows(macro_size(shape), depth);
+  endfunction
+
+  function automatic int unsigned ram_columns(input int unsigned depth, input int unsigned width);
+    ram_shape_e shape;
+    shape = ram_shape(depth, width);
+    return (shape == RAM_FLOPS) ? 0 : macro_columns(macro_size(shape), width);
+  endfunction
+
+  function automatic int unsigned ram_row_words(input int unsigned depth, input int unsigned width);
+    macro_size_t size;
+    size = macro_size(ram_shape(depth, width));
+    return size.words;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,4 +1,6 @@
-module hrl_ram_sp #(
+module hrl_ram_sp
+  import hrl_pkg::*;
+#(
     parameter  int unsigned DEPTH        = 1024,
     parameter  int unsigned WIDTH        = 32,
     parameter  bit          GATE_BY_ADDR = 1'b1,
@@ -14,9 +16,7 @@ module hrl_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam int unsigned MACRO_DEPTH = 2048;
-  localparam int unsigned MACRO_ADDR_W = 11;
+  localparam ram_shape_e SHAPE = ram_shape(DEPTH, WIDTH);
 
 `ifndef SYNTHESIS
 
@@ -33,10 +33,12 @@ module hrl_ram_sp #(
 
 `endif
 
-  if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
+  if (SHAPE != RAM_FLOPS) begin : g_macro
 
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned ROW_DEPTH = (ROWS > 1) ? MACRO_DEPTH : DEPTH;
+    localparam macro_size_t MACRO = macro_size(SHAPE);
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO.words);
+    localparam int unsigned ROWS = ram_rows(DEPTH, WIDTH);
+    localparam int unsigned ROW_DEPTH = (ROWS > 1) ? MACRO.words : DEPTH;
     localparam int unsigned ROW_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? MACRO_ADDR_W : ADDR_W;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
@@ -76,25 +78,116 @@ module hrl_ram_sp #(
 
 `ifdef SYNTHESIS
 
-      localparam int unsigned MACRO_WIDTH = 39;
-      localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-      localparam int unsigned LINE_W = COLS * MACRO_WIDTH;
+      localparam int unsigned COLS = ram_columns(DEPTH, WIDTH);
+      localparam int unsigned LINE_W = COLS * MACRO.bits;
 
+      logic [MACRO_ADDR_W-1:0] macro_addr;
       logic [LINE_W-1:0] macro_wdata;
       logic [LINE_W-1:0] macro_rdata;
 
+      assign macro_addr  = MACRO_ADDR_W'(row_addr);
       assign macro_wdata = LINE_W'(wdata);
 
       // ce_in stays on the enable, so the contents are safe while test_en holds the gate open
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeram7_2048x39 u_macro (
-            .clk    (row_gclk),
-            .ce_in  (row_en),
-            .we_in  (we),
-            .addr_in(MACRO_ADDR_W'(row_addr)),
-            .wd_in  (macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (macro_rdata[col*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        logic [MACRO.bits-1:0] col_wdata;
+        logic [MACRO.bits-1:0] col_rdata;
+
+        assign col_wdata = macro_wdata[col*MACRO.bits+:MACRO.bits];
+        assign macro_rdata[col*MACRO.bits+:MACRO.bits] = col_rdata;
+
+        case (SHAPE)
+          RAM_2048X39: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_256X256: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_64X256: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_128X64: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_256X32: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_256X34: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_64X21: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_64X25: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+          RAM_64X28: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (row_gclk),
+                .ce_in  (row_en),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata),
+                .rd_out (col_rdata)
+            );
+          end
+        endcase
       end
 
       assign row_rdata[row] = macro_rdata[WIDTH-1:0];
