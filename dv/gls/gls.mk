@@ -6,6 +6,7 @@ VVP ?= vvp
 PYTHON ?= python3
 
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_MACRO_MODELS := $(addprefix dv/gls/,fakeram7_2048x39.v fakeram7_128x64.v fakeram7_256x32.v)
 gls_lower = $(shell echo $(1) | tr FS fs)
 gls_results = build/pnr/$(1)/results/asap7/hrl_$(call gls_lower,$(1))/base
 
@@ -35,7 +36,7 @@ gls-F gls-S: gls-%:
 	mkdir -p $(GLS_ROOT)/$*
 	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(GLS_ROOT)/$*/cases $(GLS_CASE)
 	$(IVERILOG) -g2012 $(if $(filter S,$*),-DHRL_BUILD_S) -s hrl_gls_tb -o $(GLS_ROOT)/$*/gls.vvp \
-	  dv/gls/hrl_gls_tb.sv dv/gls/fakeram7_2048x39.v $(call gls_netlist,$*) \
+	  dv/gls/hrl_gls_tb.sv $(GLS_MACRO_MODELS) $(call gls_netlist,$*) \
 	  $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v > $(GLS_ROOT)/$*/compile.log 2>&1 || \
 	  { tail -n 20 $(GLS_ROOT)/$*/compile.log; exit 1; }
 	$(VVP) -n $(GLS_ROOT)/$*/gls.vvp +case=$(GLS_ROOT)/$*/cases/$(GLS_CASE) \
