@@ -1,18 +1,19 @@
-module hrl_ram_sp_checker #(
+module hrl_ram_sp_checker
+  import hrl_pkg::*;
+#(
     parameter int unsigned DEPTH  = 1024,
     parameter int unsigned WIDTH  = 32,
     parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              gate_en,
     input logic              en,
     input logic              we,
     input logic [ADDR_W-1:0] addr,
     input logic [ WIDTH-1:0] wdata,
     input logic [ WIDTH-1:0] rdata
 );
-
-  localparam int unsigned FLOP_BITS_MAX = 4096;
 
   logic [WIDTH-1:0] written[logic [ADDR_W-1:0]];
   logic expect_valid;
@@ -38,10 +39,14 @@ module hrl_ram_sp_checker #(
     end
   end
 
+  // an access in a cycle without its row clock would be lost
+  a_gate_open_on_access :
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> gate_en);
+
   a_read_data_held :
   assert property (@(posedge clk) disable iff (!rst_n) expect_valid |-> rdata == expected);
 
-  if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro_check
+  if (ram_shape(DEPTH, WIDTH) != RAM_FLOPS) begin : g_macro_check
     a_read_tracking :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
@@ -56,11 +61,12 @@ bind hrl_ram_sp hrl_ram_sp_checker #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_ram_sp_checker (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .en   (en),
-    .we   (we),
-    .addr (addr),
-    .wdata(wdata),
-    .rdata(rdata)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .gate_en(gate_en),
+    .en     (en),
+    .we     (we),
+    .addr   (addr),
+    .wdata  (wdata),
+    .rdata  (rdata)
 );
