@@ -15,12 +15,21 @@ module hrl_power_macro_checker
     input logic        [HIT_COUNT_W-1:0] emit_ctl_frame_hits
 );
 
-  localparam int unsigned MACRO_DEPTH = 2048;
   localparam int unsigned MACRO_WIDTH = 39;
   localparam int unsigned QUEUE_BANKS = 2;
-  localparam int unsigned RECORD_ROWS = (RECORD_RING_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int unsigned FRAME_ROWS = (EMIT_FRAMES + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam bit HAS_PAYLOAD = (BUILD == BUILD_F);
+
+  // macro tiling of each RAM, rows and macros per row
+  localparam int unsigned CELL_ROWS = ram_rows(CELL_DEPTH, $bits(cell_t));
+  localparam int unsigned CELL_COLS = ram_columns(CELL_DEPTH, $bits(cell_t));
+  localparam int unsigned TABLE_ROWS = ram_rows(MAX_HITS, $bits(hit_row_t));
+  localparam int unsigned TABLE_COLS = ram_columns(MAX_HITS, $bits(hit_row_t));
+  localparam int unsigned ID_ROWS = ram_rows(STACK_BANK_DEPTH, STACK_ENTRY_W);
+  localparam int unsigned ID_COLS = ram_columns(STACK_BANK_DEPTH, STACK_ENTRY_W);
+  localparam int unsigned RECORD_ROWS = ram_rows(RECORD_RING_DEPTH, RECORD_W);
+  localparam int unsigned RECORD_COLS = ram_columns(RECORD_RING_DEPTH, RECORD_W);
+  localparam int unsigned RECORD_ROW_WORDS = ram_row_words(RECORD_RING_DEPTH, RECORD_W);
+  localparam int unsigned FRAME_ROWS = ram_rows(EMIT_FRAMES, $bits(frame_summary_t));
 
   // ring occupancy model: a frame reserves 2n ID entries and n records from its walk take to the
   // end of its emission, and leaves n + C ID entries and C records behind
@@ -37,14 +46,13 @@ module hrl_power_macro_checker
 
   // gated clock edges per RAM row, weighted by the macros of the row at the end
   longint unsigned cycles;
-  longint unsigned bank_edges[NUM_CTX][NUM_BANKS];
-  longint unsigned table_edges[NUM_CTX];
+  longint unsigned bank_edges[NUM_CTX][NUM_BANKS][CELL_ROWS];
+  longint unsigned table_edges[NUM_CTX][TABLE_ROWS];
   longint unsigned queue_edges[QUEUE_BANKS];
-  longint unsigned id_edges[STACK_BANKS];
+  longint unsigned id_edges[STACK_BANKS][ID_ROWS];
   longint unsigned record_edges[RECORD_ROWS];
   longint unsigned frame_edges[FRAME_ROWS];
   int unsigned queue_macros;
-  int unsigned id_macros;
   int unsigned frame_macros;
 
   // filled in by the payload checker in F
@@ -56,13 +64,14 @@ module hrl_power_macro_checker
     return (width + MACRO_WIDTH - 1) / MACRO_WIDTH;
   endfunction
 
-  // a circular window of a ring that overlaps one macro row
+  // a circular window of a ring that overlaps one part of it, a macro row or a bank
   function automatic logic window_covers(input int unsigned tail, input int unsigned length,
-                                         input int unsigned depth, input int unsigned row);
+                                         input int unsigned depth, input int unsigned part,
+                                         input int unsigned part_words);
     int unsigned low;
     int unsigned high;
-    low  = row * MACRO_DEPTH;
-    high = low + MACRO_DEPTH;
+    low  = part * part_words;
+    high = low + part_words;
     if (length == 0) begin
       return 1'b0;
     end
@@ -76,10 +85,12 @@ module hrl_power_macro_checker
 
   always_comb begin
     for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
-      id_owned[bank] = window_covers(id_tail, 2 * reserved_hits, STACK_RING_DEPTH, bank);
+      id_owned[bank] =
+          window_covers(id_tail, 2 * reserved_hits, STACK_RING_DEPTH, bank, STACK_BANK_DEPTH);
     end
     for (int unsigned row = 0; row < RECORD_ROWS; row++) begin
-      record_owned[row] = window_covers(record_tail, reserved_hits, RECORD_RING_DEPTH, row);
+      record_owned[row] =
+          window_covers(record_tail, reserved_hits, RECORD_RING_DEPTH, row, RECORD_ROW_WORDS);
     end
   end
 
@@ -123,33 +134,37 @@ module hrl_power_macro_checker
   // cell banks and hit tables
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-      logic bank_gclk;
+      for (genvar row = 0; row < CELL_ROWS; row++) begin : g_row
+        logic bank_gclk;
 
-      assign bank_gclk = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.g_macro.g_row[0].row_gclk;
+        assign bank_gclk = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.g_macro.g_row[row].row_gclk;
 
-      a_idle_ctx_bank_unclocked :
-      assert property (@(posedge bank_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
+        a_idle_ctx_bank_unclocked :
+        assert property (@(posedge bank_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
 
-      always @(posedge bank_gclk) begin
-        if (rst_sync_n) begin
-          bank_edges[ctx][bank]++;
+        always @(posedge bank_gclk) begin
+          if (rst_sync_n) begin
+            bank_edges[ctx][bank][row]++;
+          end
         end
       end
     end
 
-    logic table_gclk;
+    for (genvar row = 0; row < TABLE_ROWS; row++) begin : g_table_row
+      logic table_gclk;
 
-    assign table_gclk = u_idstore.g_ctx[ctx].u_hit_table.g_macro.g_row[0].row_gclk;
+      assign table_gclk = u_idstore.g_ctx[ctx].u_hit_table.g_macro.g_row[row].row_gclk;
 
-    a_idle_ctx_table_unclocked :
-    assert property (@(posedge table_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
+      a_idle_ctx_table_unclocked :
+      assert property (@(posedge table_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
 
-    a_reset_table_unclocked :
-    assert property (@(posedge table_gclk) rst_sync_n || !reset_held);
+      a_reset_table_unclocked :
+      assert property (@(posedge table_gclk) rst_sync_n || !reset_held);
 
-    always @(posedge table_gclk) begin
-      if (rst_sync_n) begin
-        table_edges[ctx]++;
+      always @(posedge table_gclk) begin
+        if (rst_sync_n) begin
+          table_edges[ctx][row]++;
+        end
       end
     end
   end
@@ -214,29 +229,23 @@ module hrl_power_macro_checker
   // ID stack ring, F only
   if (HAS_PAYLOAD) begin : g_id
     for (genvar bank = 0; bank < STACK_BANKS; bank++) begin : g_bank
-      logic id_gclk;
+      for (genvar row = 0; row < ID_ROWS; row++) begin : g_row
+        logic id_gclk;
 
-      assign id_gclk = u_emit.g_idstack.g_bank[bank].u_idstack.g_macro.g_row[0].row_gclk;
+        assign id_gclk = u_emit.g_idstack.g_bank[bank].u_idstack.g_macro.g_row[row].row_gclk;
 
-      a_free_id_bank_unclocked :
-      assert property (@(posedge id_gclk) disable iff (!rst_sync_n) id_owned[bank]);
+        a_free_id_bank_unclocked :
+        assert property (@(posedge id_gclk) disable iff (!rst_sync_n) id_owned[bank]);
 
-      a_reset_id_unclocked :
-      assert property (@(posedge id_gclk) rst_sync_n || !reset_held);
+        a_reset_id_unclocked :
+        assert property (@(posedge id_gclk) rst_sync_n || !reset_held);
 
-      always @(posedge id_gclk) begin
-        if (rst_sync_n) begin
-          id_edges[bank]++;
+        always @(posedge id_gclk) begin
+          if (rst_sync_n) begin
+            id_edges[bank][row]++;
+          end
         end
       end
-    end
-
-    initial begin
-      id_macros = columns($bits(u_emit.g_idstack.g_bank[0].u_idstack.rdata));
-    end
-  end else begin : g_no_id
-    initial begin
-      id_macros = 0;
     end
   end
 
@@ -245,16 +254,22 @@ module hrl_power_macro_checker
     payload_enables = 0;
     for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        bank_edges[ctx][bank] = 0;
+        for (int unsigned row = 0; row < CELL_ROWS; row++) begin
+          bank_edges[ctx][bank][row] = 0;
+        end
       end
-      table_edges[ctx] = 0;
+      for (int unsigned row = 0; row < TABLE_ROWS; row++) begin
+        table_edges[ctx][row] = 0;
+      end
       pointer_enables[ctx] = 0;
     end
     for (int unsigned bank = 0; bank < QUEUE_BANKS; bank++) begin
       queue_edges[bank] = 0;
     end
     for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
-      id_edges[bank] = 0;
+      for (int unsigned row = 0; row < ID_ROWS; row++) begin
+        id_edges[bank][row] = 0;
+      end
     end
     for (int unsigned row = 0; row < RECORD_ROWS; row++) begin
       record_edges[row] = 0;
@@ -290,11 +305,16 @@ module hrl_power_macro_checker
     for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
       group = 0;
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-        group += bank_edges[ctx][bank] * longint'(columns($bits(cell_t)));
+        for (int unsigned row = 0; row < CELL_ROWS; row++) begin
+          group += bank_edges[ctx][bank][row] * longint'(CELL_COLS);
+        end
       end
       total += group;
       groups = {groups, $sformatf(", ctx%0d banks %0d", ctx, group)};
-      group  = table_edges[ctx] * longint'(columns($bits(hit_row_t)));
+      group  = 0;
+      for (int unsigned row = 0; row < TABLE_ROWS; row++) begin
+        group += table_edges[ctx][row] * longint'(TABLE_COLS);
+      end
       total += group;
       groups = {groups, $sformatf(" table %0d", group)};
       if (HAS_PAYLOAD) begin
@@ -317,14 +337,16 @@ module hrl_power_macro_checker
 
     group  = 0;
     for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
-      group += id_edges[bank] * longint'(id_macros);
+      for (int unsigned row = 0; row < ID_ROWS; row++) begin
+        group += id_edges[bank][row] * longint'(ID_COLS);
+      end
     end
     total += group;
     groups = {groups, $sformatf(", id ring %0d", group)};
 
     group  = 0;
     for (int unsigned row = 0; row < RECORD_ROWS; row++) begin
-      group += record_edges[row] * longint'(columns(RECORD_W));
+      group += record_edges[row] * longint'(RECORD_COLS);
     end
     total += group;
     groups = {groups, $sformatf(", record ring %0d", group)};
@@ -336,9 +358,9 @@ module hrl_power_macro_checker
     total += group;
     groups = {groups, $sformatf(", frame queue %0d", group)};
 
-    macros = NUM_CTX * (NUM_BANKS * columns($bits(cell_t)) + columns($bits(hit_row_t))) +
-        QUEUE_BANKS * queue_macros + STACK_BANKS * id_macros + RECORD_ROWS * columns(RECORD_W) +
-        FRAME_ROWS * frame_macros + payload_macros;
+    macros = NUM_CTX * (NUM_BANKS * CELL_ROWS * CELL_COLS + TABLE_ROWS * TABLE_COLS) +
+        QUEUE_BANKS * queue_macros + (HAS_PAYLOAD ? STACK_BANKS * ID_ROWS * ID_COLS : 0) +
+        RECORD_ROWS * RECORD_COLS + FRAME_ROWS * frame_macros + payload_macros;
     per_cycle = (cycles == 0) ? 0.0 : real'(total) / real'(cycles);
     $display("power %s: macro clock enables %0.2f per cycle of %0d macros over %0d cycles%s",
              case_name, per_cycle, macros, cycles, groups);

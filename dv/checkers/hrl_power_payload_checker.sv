@@ -9,16 +9,18 @@ module hrl_power_payload_checker
     input logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments
 );
 
-  localparam int unsigned MACRO_WIDTH = 39;
-  localparam int unsigned SEGMENT_MACROS = (AXIS_IN_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int unsigned POINTER_MACROS = ($bits(payload_ptr_t) + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  // macro tiling of the segments and pointer tables, rows and macros per row
+  localparam int unsigned SEGMENT_ROWS = ram_rows(SEGMENT_WORDS, AXIS_IN_W);
+  localparam int unsigned SEGMENT_COLS = ram_columns(SEGMENT_WORDS, AXIS_IN_W);
+  localparam int unsigned POINTER_ROWS = ram_rows(MAX_HITS, $bits(payload_ptr_t));
+  localparam int unsigned POINTER_COLS = ram_columns(MAX_HITS, $bits(payload_ptr_t));
 
   // Segment ownership model: parse takes a segment with its write at offset 0, and frames give
   // their segments back in ring order at the end of their emission.
   logic [PAYLOAD_SEGMENTS-1:0] segment_owned;
   logic [PAYLOAD_SEGMENTS-1:0] segment_take;
   int unsigned free_tail;
-  longint unsigned segment_edges[PAYLOAD_SEGMENTS];
+  longint unsigned segment_edges[PAYLOAD_SEGMENTS][SEGMENT_ROWS];
 
   always_comb begin
     for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
@@ -46,50 +48,74 @@ module hrl_power_payload_checker
 
   // payload segments
   for (genvar segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin : g_segment
-    logic segment_gclk;
+    for (genvar row = 0; row < SEGMENT_ROWS; row++) begin : g_row
+      logic segment_gclk;
 
-    assign segment_gclk = g_hitbuf.u_hitbuf.g_segment[segment].u_segment.g_macro.g_row[0].row_gclk;
+      assign segment_gclk =
+          g_hitbuf.u_hitbuf.g_segment[segment].u_segment.g_macro.g_row[row].row_gclk;
 
-    a_free_segment_unclocked :
-    assert property (@(posedge segment_gclk) disable iff (!rst_sync_n)
-        segment_owned[segment] || segment_take[segment]);
+      a_free_segment_unclocked :
+      assert property (@(posedge segment_gclk) disable iff (!rst_sync_n)
+          segment_owned[segment] || segment_take[segment]);
 
-    a_reset_segment_unclocked :
-    assert property (@(posedge segment_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
+      a_reset_segment_unclocked :
+      assert property (@(posedge segment_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
 
-    always @(posedge segment_gclk) begin
-      if (rst_sync_n) begin
-        segment_edges[segment]++;
+      always @(posedge segment_gclk) begin
+        if (rst_sync_n) begin
+          segment_edges[segment][row]++;
+        end
       end
     end
   end
 
   // pointer tables
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
-    logic pointer_gclk;
+    longint unsigned pointer_edges[POINTER_ROWS];
 
-    assign pointer_gclk = g_hitbuf.u_hitbuf.g_ctx[ctx].u_ptr_table.g_macro.g_row[0].row_gclk;
+    for (genvar row = 0; row < POINTER_ROWS; row++) begin : g_row
+      logic pointer_gclk;
 
-    a_idle_ctx_pointer_unclocked :
-    assert property (@(posedge pointer_gclk) disable iff (!rst_sync_n)
-        !u_power_macro_checker.ctx_idle[ctx]);
+      assign pointer_gclk = g_hitbuf.u_hitbuf.g_ctx[ctx].u_ptr_table.g_macro.g_row[row].row_gclk;
 
-    a_reset_pointer_unclocked :
-    assert property (@(posedge pointer_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
+      a_idle_ctx_pointer_unclocked :
+      assert property (@(posedge pointer_gclk) disable iff (!rst_sync_n)
+          !u_power_macro_checker.ctx_idle[ctx]);
 
-    always @(posedge pointer_gclk) begin
-      if (rst_sync_n) begin
-        u_power_macro_checker.pointer_enables[ctx] += longint'(POINTER_MACROS);
+      a_reset_pointer_unclocked :
+      assert property (@(posedge pointer_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
+
+      always @(posedge pointer_gclk) begin
+        if (rst_sync_n) begin
+          pointer_edges[row]++;
+        end
       end
+    end
+
+    initial begin
+      for (int unsigned row = 0; row < POINTER_ROWS; row++) begin
+        pointer_edges[row] = 0;
+      end
+    end
+
+    always @(negedge clk) begin
+      longint unsigned enables;
+      enables = 0;
+      for (int unsigned row = 0; row < POINTER_ROWS; row++) begin
+        enables += pointer_edges[row] * longint'(POINTER_COLS);
+      end
+      u_power_macro_checker.pointer_enables[ctx] = enables;
     end
   end
 
   initial begin
     for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
-      segment_edges[segment] = 0;
+      for (int unsigned row = 0; row < SEGMENT_ROWS; row++) begin
+        segment_edges[segment][row] = 0;
+      end
     end
-    u_power_macro_checker.payload_macros = PAYLOAD_SEGMENTS * SEGMENT_MACROS
-        + NUM_CTX * POINTER_MACROS;
+    u_power_macro_checker.payload_macros = PAYLOAD_SEGMENTS * SEGMENT_ROWS * SEGMENT_COLS
+        + NUM_CTX * POINTER_ROWS * POINTER_COLS;
   end
 
   // the summary line is printed by the macro checker
@@ -97,7 +123,9 @@ module hrl_power_payload_checker
     longint unsigned enables;
     enables = 0;
     for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
-      enables += segment_edges[segment] * longint'(SEGMENT_MACROS);
+      for (int unsigned row = 0; row < SEGMENT_ROWS; row++) begin
+        enables += segment_edges[segment][row] * longint'(SEGMENT_COLS);
+      end
     end
     u_power_macro_checker.payload_enables = enables;
   end
