@@ -26,7 +26,7 @@ pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout
 
 .PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
-	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS))
+	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) macros
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -97,6 +97,39 @@ $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(PNR_ROOT)/$*
 	cd $(PNR_ROOT)/$* && $(call pnr_flow,$*) synth > $(PNR_ROOT)/$*/synth.log 2>&1
+
+# Memory macros by shape at both sizes, from elaboration alone. The shapes used must be exactly
+# those that the build's config lists.
+MACRO_ROOT := $(HRL_ROOT)/build/macros
+YOSYS ?= yosys
+macro_libs = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib) \
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+
+macros:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(MACRO_ROOT)
+	@status=0; \
+	for build in $(BUILDS); do \
+	  lower=$$(echo $$build | tr FS fs); used=""; \
+	  for size in full layout; do \
+	    defines="-D SYNTHESIS"; [ $$size = full ] || defines="$$defines -D HRL_LAYOUT"; \
+	    (cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(MACRO_ROOT)/$${build}_$$size.log -p " \
+	      read_liberty -lib $(macro_libs); \
+	      read_slang $$defines -f rtl/hrl_$$lower.f --top hrl_top; \
+	      hierarchy -top hrl_top; \
+	      tee -q -o $(MACRO_ROOT)/$${build}_$$size.txt stat"); \
+	    counts=$$(awk '$$2 ~ /^fakeram7_/ {print $$1, $$2}' $(MACRO_ROOT)/$${build}_$$size.txt); \
+	    total=$$(echo "$$counts" | awk '{sum += $$1} END {print sum + 0}'); \
+	    echo "$$build $$size: $$total macros, $$(echo "$$counts" | paste -sd, - | sed 's/,/, /g')"; \
+	    used="$$used $$(echo "$$counts" | awk '{print $$2}')"; \
+	  done; \
+	  used=$$(echo $$used | tr ' ' '\n' | sort -u | xargs); \
+	  listed=$$(sed -n 's/^HRL_MACROS = //p' $(SYN_DIR)/config_$$lower.mk | tr ' ' '\n' | sort -u | xargs); \
+	  if [ "$$used" != "$$listed" ]; then \
+	    echo "FAIL build $$build uses $$used, config_$$lower.mk lists $$listed"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(SYN_ROOT)/F $(SYN_ROOT)/S $(PNR_ROOT)
