@@ -374,6 +374,263 @@ Budgets
      - 4,096 x 65
      - both
 
+RAMs
+----
+
+Every RAM is an ``hrl_ram_sp``. The wrapper builds it from flops or from
+macros of one fakeram7 shape, chosen from DEPTH and WIDTH alone by the
+constant functions ``ram_shape``, ``ram_rows`` and ``ram_columns`` of
+``hrl_pkg``. A shape of w words and b bits is tiled in ceil(DEPTH / w) rows
+and ceil(WIDTH / b) columns. Each row has its own clock gate, and one hold
+register and read multiplexer serve the whole RAM. All nine shapes of the
+platform have one port and no write mask.
+
+.. list-table::
+   :header-rows: 1
+
+   * - shape
+     - words x bits
+     - width x height (um)
+   * - fakeram7_2048x39
+     - 2,048 x 39
+     - 20.33 x 166.60
+   * - fakeram7_256x256
+     - 256 x 256
+     - 33.25 x 84.00
+   * - fakeram7_64x256
+     - 64 x 256
+     - 33.25 x 46.80
+   * - fakeram7_128x64
+     - 128 x 64
+     - 16.72 x 21.60
+   * - fakeram7_256x32
+     - 256 x 32
+     - 8.36 x 42.00
+   * - fakeram7_256x34
+     - 256 x 34
+     - 8.93 x 42.00
+   * - fakeram7_64x21
+     - 64 x 21
+     - 5.51 x 11.20
+   * - fakeram7_64x25
+     - 64 x 25
+     - 13.11 x 6.00
+   * - fakeram7_64x28
+     - 64 x 28
+     - 14.63 x 6.00
+
+The shape is chosen as follows:
+
+- An array of at most 64 words is built from flops. Every array of the
+  formal size (``HRL_SMALL``) is at most 64 words deep, so the proofs read
+  no macro.
+- Any other array takes the cheapest of flops and the nine shapes. A shape
+  costs its number of macros times the macro area with the placement halo of
+  the flow configs (``MACRO_PLACE_HALO = 5 2``, which adds 10 um to the width
+  and 4 um to the height). Flops cost 0.6 um2 per bit, the area of flop
+  arrays of 2,048 to 4,096 bits with their write enables and read
+  multiplexer after mapping to the ASAP7 RVT cells. A tie goes to fewer
+  macros, so flops win a tie.
+
+The halo keeps many small macros from being preferred to one large one. A
+cell bank of 2,048 x 11 fits eight fakeram7_256x32 of 2,809 um2 in all or one
+fakeram7_2048x39 of 3,387 um2, but with the halo the eight cost 6,757 um2
+and the one 5,174 um2. Flops are never chosen at full or layout size,
+because even the smallest array (the layout pointer table, 256 x 17) costs
+2,611 um2 in flops against 845 um2 for one fakeram7_256x32.
+
+The tables give the choice for every RAM of the block. Instances are named
+from ``hrl_top``, the number in parentheses is the number of copies, and the
+macro count and area cover all of them. Macro area is taken from the LEF
+size without the halo. The target ``make -C syn macros`` prints the macro
+count per shape of both builds at both sizes, from elaboration, and fails
+unless the shapes used are exactly those listed in the build's flow config.
+
+Full size (default defines):
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - depth x width
+     - shape
+     - rows x columns
+     - macros
+     - macro area (um2)
+     - bits used
+   * - ``u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
+     - 2,048 x 11
+     - fakeram7_2048x39
+     - 1 x 1
+     - 16
+     - 54,192
+     - 28.2%
+   * - ``u_idstore.g_ctx[*].u_hit_table`` (2)
+     - 1,024 x 52
+     - fakeram7_128x64
+     - 8 x 1
+     - 16
+     - 5,778
+     - 81.2%
+   * - ``g_hitbuf.u_hitbuf.g_ctx[*].u_ptr_table`` (2, F)
+     - 1,024 x 19
+     - fakeram7_256x32
+     - 4 x 1
+     - 8
+     - 2,809
+     - 59.4%
+   * - ``g_hitbuf.u_hitbuf.g_segment[*].u_segment`` (12, F)
+     - 2,048 x 64
+     - fakeram7_2048x39
+     - 1 x 2
+     - 24
+     - 81,287
+     - 82.1%
+   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, F)
+     - 1,024 x 71
+     - fakeram7_256x32
+     - 4 x 3
+     - 24
+     - 8,427
+     - 74.0%
+   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, S)
+     - 1,024 x 52
+     - fakeram7_128x64
+     - 8 x 1
+     - 16
+     - 5,778
+     - 81.2%
+   * - ``u_emit.g_idstack.g_bank[*].u_idstack`` (4, F)
+     - 2,048 x 20
+     - fakeram7_2048x39
+     - 1 x 1
+     - 4
+     - 13,548
+     - 51.3%
+   * - ``u_emit.u_record``
+     - 4,096 x 128
+     - fakeram7_2048x39
+     - 2 x 4
+     - 8
+     - 27,096
+     - 82.1%
+   * - ``u_emit.u_frames.u_ram``
+     - 4,096 x 65
+     - fakeram7_2048x39
+     - 2 x 2
+     - 4
+     - 13,548
+     - 83.3%
+   * - total F
+     -
+     - 56 of 2048x39, 16 of 128x64, 32 of 256x32
+     -
+     - 104
+     - 206,685
+     - 65.3%
+   * - total S
+     -
+     - 28 of 2048x39, 32 of 128x64
+     -
+     - 60
+     - 106,392
+     - 54.6%
+
+Layout size (``HRL_LAYOUT``, 256 hits a frame):
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - depth x width
+     - shape
+     - rows x columns
+     - macros
+     - macro area (um2)
+     - bits used
+   * - ``u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
+     - 2,048 x 9
+     - fakeram7_2048x39
+     - 1 x 1
+     - 16
+     - 54,192
+     - 23.1%
+   * - ``u_idstore.g_ctx[*].u_hit_table`` (2)
+     - 256 x 52
+     - fakeram7_128x64
+     - 2 x 1
+     - 4
+     - 1,445
+     - 81.2%
+   * - ``g_hitbuf.u_hitbuf.g_ctx[*].u_ptr_table`` (2, F)
+     - 256 x 17
+     - fakeram7_256x32
+     - 1 x 1
+     - 2
+     - 702
+     - 53.1%
+   * - ``g_hitbuf.u_hitbuf.g_segment[*].u_segment`` (12, F)
+     - 512 x 64
+     - fakeram7_128x64
+     - 4 x 1
+     - 48
+     - 17,335
+     - 100.0%
+   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, F)
+     - 256 x 69
+     - fakeram7_256x32
+     - 1 x 3
+     - 6
+     - 2,107
+     - 71.9%
+   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, S)
+     - 256 x 52
+     - fakeram7_128x64
+     - 2 x 1
+     - 4
+     - 1,445
+     - 81.2%
+   * - ``u_emit.g_idstack.g_bank[*].u_idstack`` (4, F)
+     - 512 x 18
+     - fakeram7_256x32
+     - 2 x 1
+     - 8
+     - 2,809
+     - 56.2%
+   * - ``u_emit.u_record``
+     - 1,024 x 128
+     - fakeram7_128x64
+     - 8 x 2
+     - 16
+     - 5,778
+     - 100.0%
+   * - ``u_emit.u_frames.u_ram``
+     - 1,024 x 61
+     - fakeram7_128x64
+     - 8 x 1
+     - 8
+     - 2,889
+     - 95.3%
+   * - total F
+     -
+     - 16 of 2048x39, 76 of 128x64, 16 of 256x32
+     -
+     - 108
+     - 87,257
+     - 48.7%
+   * - total S
+     -
+     - 16 of 2048x39, 32 of 128x64
+     -
+     - 48
+     - 65,749
+     - 35.2%
+
+The cell banks stay on fakeram7_2048x39 at both sizes and use less than a
+third of its bits, because every smaller shape needs eight macros or more
+for 2,048 words. They hold half of the macro area in S and a quarter in F
+at full size.
+
 Clock, reset and power
 ----------------------
 

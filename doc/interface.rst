@@ -835,9 +835,10 @@ rdata undefined until the next read. Reset does not change the contents, and
 rdata is undefined from reset to the first read. In simulation the contents
 start random, and rdata is scrambled after every write.
 
-Arrays of 4,096 bits or less are built from flops. Larger arrays are built
-from fakeram7_2048x39 macros in rows of 2,048 words, with as many 39-bit
-columns as the width needs. Each row is clocked through its own
+An array is built from flops or from macros of one fakeram7 shape, in rows
+of the shape's depth and as many columns as the width needs. The shape
+follows from DEPTH and WIDTH by the rule in Horley-TCE architecture, section
+RAMs. Each row is clocked through its own
 ``hrl_clkgate``, enabled when en is high and addr selects the row, so a macro
 sees a clock edge only in a cycle in which it is read or written. The read
 tracking flop (set in the cycle after a read), the row select of the last

@@ -509,10 +509,11 @@ synchronizer, so the port has a false path. The synchronizer output drives
 the reset pins of the design. Its recovery and removal checks are reported
 from the routed design, where the flow has buffered the reset tree.
 
-The fakeram7_2048x39 macro has one Liberty file without corners. Both
-corners read the same file, so paths into and out of the macros use the same
-macro figures (about 0.22 ns clock to output and 0.05 ns setup) at WC and
-BC. Only the standard cells on these paths change with the corner.
+Each fakeram7 shape has one Liberty file without corners. Both corners read
+the same files, so paths into and out of the macros use the same macro
+figures (about 0.22 ns clock to output and 0.05 ns setup, the same for
+every shape used) at WC and BC. Only the standard cells on these paths
+change with the corner.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -527,9 +528,9 @@ frame with more than 256 hit headers.
 
 The netlist runs in Icarus Verilog with the ASAP7 cell models of the flow
 (``*RVT*.v`` and ``empty.v``) and without delays. The memories use the
-project's own model of fakeram7_2048x39 in ``dv/gls/``, since the platform's
-model ORs write data into the array. The model is single-port with
-registered read data. Its contents start unknown, its output is unknown
+project's own model of every fakeram7 shape used in ``dv/gls/``, since the
+platform's models either OR write data into the array or are empty black
+boxes. Each model is single-port with registered read data. Its contents start unknown, its output is unknown
 after a write and after a cycle without ce_in, and an unknown enable, write
 enable or address makes the whole array unknown.
 

@@ -67,6 +67,7 @@ make coverage # line, branch and cover-point coverage over every case
 make formal   # SymbiYosys proofs of the walk and of emit at the small size
 make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
+make -C syn macros  # macros per shape, both builds and sizes, checked against the flow configs
 make power    # OpenSTA report_power from simulation activity, both builds (outside CI)
 make pnr      # placement and routing of both builds at 256 hits a frame (outside CI)
 make gls      # gate-level test from X of the layout-size netlists in Icarus (outside CI)
@@ -167,7 +168,7 @@ clock at the reset synchronizer with 30% of the period as the maximum and 0
 as the minimum delay. The fakeram Liberty has no corners, so memory paths use
 the same figures at WC and BC. `make gls` runs the case smoke on the
 synthesized netlist of each build at the layout size, in Icarus, from X, with
-the project's own model of the fakeram macro.
+the project's own models of the fakeram macros.
 
 ## Known issues
 
@@ -212,9 +213,10 @@ the project's own model of the fakeram macro.
 - The proof of the watched frame's record (emit task records, 13 minutes) and
   the cover that runs a watched frame to its frame record (emit task
   cover_frame, 12 minutes) run with make formal-emit-full, not in CI.
-- The arrays are built from fakeram7_2048x39 macros only, so many macro bits
-  are unused (cell banks use 11 of 39 bits) and the macros take 96% of the
-  area in F and 94% in S.
+- The cell banks use 11 of the 39 bits of their fakeram7_2048x39 macros
+  (9 at the layout size), because every smaller shape needs at least eight
+  macros for 2,048 words and costs more once the placement halo is counted.
+  They hold a quarter of the macro area in F and half of it in S.
 - The 16 cell-bank macros are clocked in every cycle while reset is held,
   because INIT writes cell 0 from reset on. It is harmless, but costs macro
   power during a long reset.
