@@ -76,15 +76,15 @@ module hrl_walk_formal
   end
 
   // frames committed to the contexts, as the specification sees them
-  ctx_state_e                   ctx_state       [NUM_CTX];
-  logic       [HIT_COUNT_W-1:0] hit_count       [NUM_CTX];
-  logic       [       CH_W-1:0] hit_channel     [NUM_CTX] [MAX_HITS];
-  logic       [      BIN_W-1:0] hit_bin         [NUM_CTX] [MAX_HITS];
-  logic       [   MAX_HITS-1:0] hit_collision   [NUM_CTX];
-  logic       [   MAX_HITS-1:0] emitted         [NUM_CTX];
-  logic       [      AGE_W-1:0] since_change    [NUM_CTX];
-  logic       [ NUM_GROUPS-1:0] change_groups   [NUM_CTX];
-  cell_t                        owner_map       [NUM_CTX] [NUM_BANKS] [CELL_DEPTH];
+  ctx_state_e                   ctx_state             [NUM_CTX];
+  logic       [HIT_COUNT_W-1:0] hit_count             [NUM_CTX];
+  logic       [       CH_W-1:0] hit_channel           [NUM_CTX] [ MAX_HITS];
+  logic       [      BIN_W-1:0] hit_bin               [NUM_CTX] [ MAX_HITS];
+  logic       [   MAX_HITS-1:0] hit_collision         [NUM_CTX];
+  logic       [   MAX_HITS-1:0] emitted               [NUM_CTX];
+  logic       [      AGE_W-1:0] since_change          [NUM_CTX];
+  logic       [ NUM_GROUPS-1:0] change_groups         [NUM_CTX];
+  cell_t                        owner_map             [NUM_CTX] [NUM_BANKS] [CELL_DEPTH];
   logic                         fill_ctx;
   logic                         walk_next;
   logic       [            1:0] queued;
@@ -179,9 +179,9 @@ module hrl_walk_formal
   endfunction
 
   // one bit wider, so that the edges do not wrap
-  function automatic logic neighbors(input logic [CH_W-1:0] channel_a, input logic [BIN_W-1:0] bin_a,
-                                     input logic [CH_W-1:0] channel_b,
-                                     input logic [BIN_W-1:0] bin_b);
+  function automatic logic neighbors(
+      input logic [CH_W-1:0] channel_a, input logic [BIN_W-1:0] bin_a,
+      input logic [CH_W-1:0] channel_b, input logic [BIN_W-1:0] bin_b);
     neighbors = ({1'b0, channel_a} == {1'b0, channel_b} + (CH_W + 1)'(1)
                  || {1'b0, channel_b} == {1'b0, channel_a} + (CH_W + 1)'(1))
         && (bin_a == bin_b
@@ -241,7 +241,7 @@ module hrl_walk_formal
   logic                          walk_ctl_release;
   logic                          walk_ctl_release_ctx;
   logic                          walk_ctl_active;
-  cell_t                         store_cell_rdata        [NUM_CTX] [NUM_BANKS];
+  cell_t                         store_cell_rdata        [  NUM_CTX] [NUM_BANKS];
   logic                          walk_store_cell_ctx;
   logic        [  NUM_BANKS-1:0] walk_store_cell_en;
   logic        [  NUM_BANKS-1:0] walk_store_cell_we;
@@ -250,9 +250,9 @@ module hrl_walk_formal
   logic                          walk_store_row_en;
   logic                          walk_store_row_ctx;
   logic        [      HIT_W-1:0] walk_store_row_addr;
-  logic        [   MAX_HITS-1:0] pend_walk_pending       [NUM_CTX];
+  logic        [   MAX_HITS-1:0] pend_walk_pending       [  NUM_CTX];
   logic        [    NUM_CTX-1:0] pend_walk_cand_valid;
-  logic        [      HIT_W-1:0] pend_walk_cand          [NUM_CTX];
+  logic        [      HIT_W-1:0] pend_walk_cand          [  NUM_CTX];
   logic        [    NUM_CTX-1:0] walk_pend_clear_en;
   logic        [      HIT_W-1:0] walk_pend_clear_hit;
   logic                          walk_emit_frame_start;
@@ -530,10 +530,10 @@ module hrl_walk_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        ctx_state[ctx]    <= CTX_EMPTY;
-        hit_count[ctx]    <= '0;
-        emitted[ctx]      <= '0;
-        since_change[ctx] <= AGE_MAX;
+        ctx_state[ctx]     <= CTX_EMPTY;
+        hit_count[ctx]     <= '0;
+        emitted[ctx]       <= '0;
+        since_change[ctx]  <= AGE_MAX;
         change_groups[ctx] <= '0;
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           for (int addr = 0; addr < CELL_DEPTH; addr++) begin
@@ -587,21 +587,27 @@ module hrl_walk_formal
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           for (int addr = 0; addr < CELL_DEPTH; addr++) begin
-            if (commit_write_q && !commit_owner.valid && fill_ctx == 1'(ctx)
-                && cell_bank(commit_channel_q, commit_bin_q) == BANK_W'(bank)
-                && cell_addr(commit_channel_q, commit_bin_q) == CELL_ADDR_W'(addr)) begin
+            if (commit_write_q && !commit_owner.valid && fill_ctx == 1'(ctx) && cell_bank(
+                    commit_channel_q, commit_bin_q
+                ) == BANK_W'(bank) && cell_addr(
+                    commit_channel_q, commit_bin_q
+                ) == CELL_ADDR_W'(addr)) begin
               owner_map[ctx][bank][addr] <= '{valid: 1'b1, hit: hit_count[ctx][HIT_W-1:0]};
             end
             if (scrub_clear_now && !hit_collision[ctx][scrub_clear_row] && scrub_ctx_q == 1'(ctx)
-                && cell_bank(hit_channel[ctx][scrub_clear_row], hit_bin[ctx][scrub_clear_row])
-                   == BANK_W'(bank)
-                && cell_addr(hit_channel[ctx][scrub_clear_row], hit_bin[ctx][scrub_clear_row])
-                   == CELL_ADDR_W'(addr)) begin
+                && cell_bank(
+                    hit_channel[ctx][scrub_clear_row], hit_bin[ctx][scrub_clear_row]
+                ) == BANK_W'(bank) && cell_addr(
+                    hit_channel[ctx][scrub_clear_row], hit_bin[ctx][scrub_clear_row]
+                ) == CELL_ADDR_W'(addr)) begin
               owner_map[ctx][bank][addr] <= '0;
             end
             if (cur_active && cur_phase == 3'd0 && !visit_collision && cur_ctx == 1'(ctx)
-                && cell_bank(visit_channel, visit_bin) == BANK_W'(bank)
-                && cell_addr(visit_channel, visit_bin) == CELL_ADDR_W'(addr)) begin
+                && cell_bank(
+                    visit_channel, visit_bin
+                ) == BANK_W'(bank) && cell_addr(
+                    visit_channel, visit_bin
+                ) == CELL_ADDR_W'(addr)) begin
               owner_map[ctx][bank][addr] <= '0;
             end
           end
@@ -648,7 +654,7 @@ module hrl_walk_formal
         if (grant && fill_ctx == 1'(ctx)) begin
           ctx_state[ctx] <= CTX_FILL;
           hit_count[ctx] <= '0;
-          emitted[ctx] <= '0;
+          emitted[ctx]   <= '0;
         end else if (emit && walk_ctx_q == 1'(ctx)) begin
           emitted[ctx] <= emitted[ctx] | (MAX_HITS'(1) << walk_emit_hit.hit);
         end
@@ -775,7 +781,8 @@ module hrl_walk_formal
             inv_cell : assert (cell_mem[ctx][bank][addr] == word);
           end
           if (rst_n) begin
-            inv_map : assert (word.valid ? live[ctx][word.hit] && !hit_collision[ctx][word.hit]
+            inv_map :
+            assert (word.valid ? live[ctx][word.hit] && !hit_collision[ctx][word.hit]
                                            && hit_channel[ctx][word.hit] == channel
                                            && hit_bin[ctx][word.hit] == bin : word == '0);
           end
@@ -785,9 +792,14 @@ module hrl_walk_formal
     for (genvar hit = 0; hit < MAX_HITS; hit++) begin : g_hit
       always_comb begin
         if (rst_n && live[ctx][hit] && !hit_collision[ctx][hit]) begin
-          inv_map_owner : assert (owner_map[ctx][cell_bank(hit_channel[ctx][hit], hit_bin[ctx][hit])]
-                                  [cell_addr(hit_channel[ctx][hit], hit_bin[ctx][hit])]
-                                  == cell_t'{valid: 1'b1, hit: HIT_W'(hit)});
+          inv_map_owner :
+          assert (owner_map[ctx][cell_bank(
+              hit_channel[ctx][hit], hit_bin[ctx][hit]
+          )][cell_addr(
+              hit_channel[ctx][hit], hit_bin[ctx][hit]
+          )] == cell_t
+'{valid: 1'b1, hit: HIT_W'(hit)}
+          );
         end
       end
     end
@@ -817,25 +829,32 @@ module hrl_walk_formal
 
       // the hit and its data come from the walked context
       if (emit) begin
-        data_position : assert (walk_emit_hit.channel == hit_channel[walk_ctx_q][emit_hit]
+        data_position :
+        assert (walk_emit_hit.channel == hit_channel[walk_ctx_q][emit_hit]
                                 && walk_emit_hit.bin == hit_bin[walk_ctx_q][emit_hit]);
-        data_row : assert (walk_emit_hit.collision == hit_collision[walk_ctx_q][emit_hit]
-                           && walk_emit_hit.charge == charge_tag(walk_ctx_q, emit_hit)
-                           && walk_emit_hit.peak == peak_tag(walk_ctx_q, emit_hit));
+        data_row :
+        assert (walk_emit_hit.collision == hit_collision[walk_ctx_q][emit_hit]
+                           && walk_emit_hit.charge == charge_tag(
+            walk_ctx_q, emit_hit
+        ) && walk_emit_hit.peak == peak_tag(
+            walk_ctx_q, emit_hit
+        ));
       end
 
       // consecutive hits of a cluster are neighbors, the return hit a neighbor of the entry
       if (emit && !walk_emit_hit.entry) begin
-        cluster_neighbors : assert (neighbors(walk_emit_hit.channel, walk_emit_hit.bin,
-                                              link_channel, link_bin));
+        cluster_neighbors :
+        assert (neighbors(walk_emit_hit.channel, walk_emit_hit.bin, link_channel, link_bin));
       end
 
       // walk order of the specification
       if (emit) begin
-        order_hit : assert (emit_hit == cur_visit.hit
+        order_hit :
+        assert (emit_hit == cur_visit.hit
                             && walk_emit_hit.entry == (cur_visit.kind == KIND_ENTRY)
                             && walk_emit_hit.side == cur_visit.side);
-        order_flags : assert (walk_emit_hit.end_first == expect_end_first
+        order_flags :
+        assert (walk_emit_hit.end_first == expect_end_first
                               && walk_emit_hit.second_follows == expect_second_follows
                               && walk_emit_hit.end_cluster == expect_end_cluster);
       end
@@ -845,38 +864,44 @@ module hrl_walk_formal
         ctx_cells : assert (cur_active && walk_store_cell_ctx == cur_ctx);
       end
       if (visit) begin
-        ctx_pend : assert (cur_active && walk_pend_clear_en == NUM_CTX'(1) << cur_ctx
+        ctx_pend :
+        assert (cur_active && walk_pend_clear_en == NUM_CTX'(1) << cur_ctx
                            && pending[cur_ctx][walk_pend_clear_hit]);
       end
       if (walk_store_row_en) begin
-        ctx_rows : assert ((cur_active && !cur_last && walk_store_row_ctx == cur_ctx)
+        ctx_rows :
+        assert ((cur_active && !cur_last && walk_store_row_ctx == cur_ctx)
                            || (frame_valid_q && walk_store_row_ctx == walk_next
                                && ctx_state[walk_next] == CTX_READY));
       end
 
       // release 5n cycles after the take, a frame of zero hits in the take cycle
       if (release_event && !zero_take) begin
-        release_time : assert (walking_q && elapsed_q == drain_cycles
-                               && walk_ctl_release_ctx == walk_ctx_q);
+        release_time :
+        assert (walking_q && elapsed_q == drain_cycles && walk_ctl_release_ctx == walk_ctx_q);
       end
       if (walking_q && elapsed_q == drain_cycles) begin
         release_due : assert (release_event && !zero_take);
       end
       if (zero_take) begin
-        release_zero : assert (release_event && walk_ctl_release_ctx == walk_next
+        release_zero :
+        assert (release_event && walk_ctl_release_ctx == walk_next
                                && !(walking_q && elapsed_q == drain_cycles));
       end
       take_valid : assert (!take || (frame_valid_q && ctx_state[walk_next] == CTX_READY));
       take_after_release : assert (!take || !mid_frame);
-      frame_events : assert (walk_emit_frame_start == (take_q || zero_take)
+      frame_events :
+      assert (walk_emit_frame_start == (take_q || zero_take)
                              && walk_emit_frame_end == release_event);
 
       // the scrub of an aborted frame ends after its last clear
-      scrub_done : assert (store_ctl_scrub_done == (scrub_busy_q && scrub_step_q == scrub_last_step));
+      scrub_done :
+      assert (store_ctl_scrub_done == (scrub_busy_q && scrub_step_q == scrub_last_step));
 
       // the store returns the cell a commit reads
       if (commit_write_q) begin
-        store_commit_read : assert (store_cell_rdata[fill_ctx][cell_bank(
+        store_commit_read :
+        assert (store_cell_rdata[fill_ctx][cell_bank(
             commit_channel_q, commit_bin_q
         )] == cell_word(
             commit_owner
@@ -911,23 +936,27 @@ module hrl_walk_formal
     if (rst_n) begin
 
       // frame order and context states
-      inv_order_walk : assert (ctx_state[walk_next] != CTX_WALK
+      inv_order_walk :
+      assert (ctx_state[walk_next] != CTX_WALK
                                && walking_q == (ctx_state[!walk_next] == CTX_WALK)
                                && (!walking_q || walk_ctx_q == !walk_next));
       case (queued)
         2'd0: begin
-          inv_queued_0 : assert (ctx_state[walk_next] == CTX_EMPTY
+          inv_queued_0 :
+          assert (ctx_state[walk_next] == CTX_EMPTY
                                  && ctx_state[!walk_next] inside {CTX_EMPTY, CTX_WALK}
                                  && fill_ctx == walk_next);
         end
         2'd1: begin
-          inv_queued_1 : assert (ctx_state[walk_next] inside {CTX_FILL, CTX_ABORT, CTX_SCRUB, CTX_READY}
+          inv_queued_1 :
+          assert (ctx_state[walk_next] inside {CTX_FILL, CTX_ABORT, CTX_SCRUB, CTX_READY}
                                  && ctx_state[!walk_next] inside {CTX_EMPTY, CTX_WALK}
                                  && fill_ctx == (ctx_state[walk_next] == CTX_FILL ?
                                                  walk_next : !walk_next));
         end
         2'd2: begin
-          inv_queued_2 : assert (ctx_state[walk_next] inside {CTX_ABORT, CTX_SCRUB, CTX_READY}
+          inv_queued_2 :
+          assert (ctx_state[walk_next] inside {CTX_ABORT, CTX_SCRUB, CTX_READY}
                                  && ctx_state[!walk_next] inside {CTX_FILL, CTX_ABORT, CTX_SCRUB,
                                                                  CTX_READY}
                                  && fill_ctx == (ctx_state[!walk_next] == CTX_FILL ?
@@ -938,25 +967,28 @@ module hrl_walk_formal
         end
       endcase
       if (frame_valid_q) begin
-        inv_frame_valid : assert (ctx_state[walk_next] == CTX_READY
-                                  && since_change[walk_next] >= AGE_W'(4));
+        inv_frame_valid :
+        assert (ctx_state[walk_next] == CTX_READY && since_change[walk_next] >= AGE_W'(4));
       end
       if (commit_write_q) begin
-        inv_commit : assert (ctx_state[fill_ctx] == CTX_FILL
+        inv_commit :
+        assert (ctx_state[fill_ctx] == CTX_FILL
                              && hit_count[fill_ctx] != HIT_COUNT_W'(MAX_HITS)
                              && since_change[fill_ctx] >= AGE_W'(2));
       end
 
       // init and scrub
       if (store_ctl_init_busy) begin
-        inv_init : assert (ctx_state[0] == CTX_EMPTY && ctx_state[1] == CTX_EMPTY
+        inv_init :
+        assert (ctx_state[0] == CTX_EMPTY && ctx_state[1] == CTX_EMPTY
                            && hit_count[0] == '0 && hit_count[1] == '0 && fill_ctx == 1'b0
                            && walk_next == 1'b0 && queued == '0 && !frame_valid_q
                            && !commit_write_q && !walking_q && walk_state == WALK_IDLE
                            && !u_walk.take_s0 && !u_walk.release_s0 && !scrub_busy_q);
       end
       if (scrub_busy_q) begin
-        inv_scrub : assert (ctx_state[scrub_ctx_q] == CTX_SCRUB
+        inv_scrub :
+        assert (ctx_state[scrub_ctx_q] == CTX_SCRUB
                             && scrub_step_q >= (HIT_COUNT_W + 2)'(1)
                             && scrub_step_q <= scrub_last_step
                             && u_store.u_scrub.ctx_s1 == scrub_ctx_q
@@ -971,38 +1003,41 @@ module hrl_walk_formal
                                == (scrub_hits != '0 && scrub_step_q == scrub_hits + 2)
                             && u_store.u_scrub.done_s4 == (scrub_step_q == scrub_last_step));
         if (scrub_step_q <= scrub_hits) begin
-          inv_scrub_read : assert (u_store.u_scrub.row_s1 == HIT_W'(scrub_step_q - 1)
+          inv_scrub_read :
+          assert (u_store.u_scrub.row_s1 == HIT_W'(scrub_step_q - 1)
                                    && u_store.u_scrub.last_row_s1 == HIT_W'(scrub_hits - 1));
         end
         if (scrub_step_q >= 2 && scrub_step_q <= scrub_hits + 1) begin
-          inv_scrub_row : assert (u_store.row_rdata[scrub_ctx_q]
-                                  == row_of(scrub_ctx_q, HIT_W'(scrub_step_q - 2)));
+          inv_scrub_row :
+          assert (u_store.row_rdata[scrub_ctx_q] == row_of(scrub_ctx_q, HIT_W'(scrub_step_q - 2)));
         end
         if (scrub_clear_now) begin
-          inv_scrub_clear : assert (
-              u_store.u_scrub.clear_bank_s3
-              == cell_bank(hit_channel[scrub_ctx_q][scrub_clear_row],
-                           hit_bin[scrub_ctx_q][scrub_clear_row])
-              && u_store.u_scrub.clear_addr_s3
-              == cell_addr(hit_channel[scrub_ctx_q][scrub_clear_row],
-                           hit_bin[scrub_ctx_q][scrub_clear_row]));
+          inv_scrub_clear :
+          assert (u_store.u_scrub.clear_bank_s3 == cell_bank(
+              hit_channel[scrub_ctx_q][scrub_clear_row], hit_bin[scrub_ctx_q][scrub_clear_row]
+          ) && u_store.u_scrub.clear_addr_s3 == cell_addr(
+              hit_channel[scrub_ctx_q][scrub_clear_row], hit_bin[scrub_ctx_q][scrub_clear_row]
+          ));
         end
       end else begin
-        inv_scrub_idle : assert (!u_store.u_scrub.read_active_s1 && !u_store.u_scrub.row_valid_s2
+        inv_scrub_idle :
+        assert (!u_store.u_scrub.read_active_s1 && !u_store.u_scrub.row_valid_s2
                                  && !u_store.u_scrub.row_last_s2 && !u_store.u_scrub.clear_s3
                                  && !u_store.u_scrub.clear_last_s3 && !u_store.u_scrub.done_s4
                                  && ctx_state[0] != CTX_SCRUB && ctx_state[1] != CTX_SCRUB);
       end
 
       // walk state
-      inv_state : assert (walk_state != 2'd3 && walk_phase <= 3'd4
+      inv_state :
+      assert (walk_state != 2'd3 && walk_phase <= 3'd4
                           && (walk_state == WALK_SLOT || walk_phase == 3'd0)
                           && u_walk.active_s0 == (walk_state == WALK_SLOT)
                           && (walk_state == WALK_SLOT) == cur_active
                           && u_walk.hit_valid_s4 == (walk_state == WALK_SLOT && walk_phase == 3'd4)
                           && u_walk.frame_end_s0 == u_walk.release_s0);
       if (walking_q) begin
-        inv_walking : assert (walk_hits_q != '0 && walk_hits_q == hit_count[walk_ctx_q]
+        inv_walking :
+        assert (walk_hits_q != '0 && walk_hits_q == hit_count[walk_ctx_q]
                               && phase_q <= 3'd4 && slot_q <= walk_hits_q
                               && elapsed_q == ELAPSED_W'(WALK_SLOT_CYCLES) * ELAPSED_W'(slot_q)
                                  + ELAPSED_W'(phase_q)
@@ -1011,31 +1046,35 @@ module hrl_walk_formal
                               && since_change[walk_ctx_q] == (phase_q == 3'd0 ? AGE_W'(5) :
                                                               AGE_W'(phase_q)));
       end
-      inv_release : assert (u_walk.release_s0 == ((walking_q && elapsed_q == drain_cycles)
+      inv_release :
+      assert (u_walk.release_s0 == ((walking_q && elapsed_q == drain_cycles)
                                                    || (walk_state == WALK_IDLE && u_walk.take_s0)));
       if (walking_q && elapsed_q == drain_cycles) begin
         inv_release_ctx : assert (u_walk.release_ctx_s0 == walk_ctx_q);
       end
       if (walk_state == WALK_IDLE && u_walk.take_s0) begin
-        inv_zero_pass : assert (frame_valid_q && hit_count[walk_next] == '0
+        inv_zero_pass :
+        assert (frame_valid_q && hit_count[walk_next] == '0
                                 && u_walk.release_ctx_s0 == walk_next && u_walk.frame_start_s1);
       end
       if (walk_state == WALK_LOAD) begin
-        inv_load : assert (!u_walk.take_s0 && !u_walk.frame_start_s1 && frame_valid_q
+        inv_load :
+        assert (!u_walk.take_s0 && !u_walk.frame_start_s1 && frame_valid_q
                            && hit_count[walk_next] != '0 && since_change[walk_next] >= AGE_W'(5)
                            && walk_next_kind == NEXT_FRAME && u_walk.next_s4.ctx == walk_next
                            && u_walk.next_s4.position.hit
                               == HIT_W'(hit_count[walk_next] - HIT_COUNT_W'(1))
                            && u_walk.next_s4.side == SIDE_FIRST
                            && store_walk_row_rdata == row_of(
-                               walk_next, HIT_W'(hit_count[walk_next] - HIT_COUNT_W'(1))
-                           ));
+            walk_next, HIT_W'(hit_count[walk_next] - HIT_COUNT_W'(1))
+        ));
       end
       if (walk_state == WALK_IDLE) begin
         inv_idle_start : assert (u_walk.frame_start_s1 == u_walk.take_s0);
       end
       if (walk_state == WALK_SLOT) begin
-        inv_slot_events : assert (u_walk.take_s0 == (walk_phase == 3'd0 && u_walk.slot_hit_s0.frame_first)
+        inv_slot_events :
+        assert (u_walk.take_s0 == (walk_phase == 3'd0 && u_walk.slot_hit_s0.frame_first)
                                   && u_walk.frame_start_s1
                                      == (walk_phase == 3'd1 && u_walk.slot_hit_s0.frame_first)
                                   && take_q == u_walk.frame_start_s1);
@@ -1045,7 +1084,8 @@ module hrl_walk_formal
 
       // slot of the current hit
       if (cur_active) begin
-        inv_slot : assert (walk_phase == cur_phase && u_walk.slot_valid_s0
+        inv_slot :
+        assert (walk_phase == cur_phase && u_walk.slot_valid_s0
                            && u_walk.slot_hit_s0.ctx == cur_ctx
                            && u_walk.slot_hit_s0.frame_first == (cur_slot == '0)
                            && cur_slot < cur_hits
@@ -1058,13 +1098,18 @@ module hrl_walk_formal
                            && (cur_visit.kind != KIND_ENTRY || cur_visit.side == SIDE_FIRST)
                            && (cur_visit.kind != KIND_RETURN || cur_visit.side == SIDE_SECOND)
                            && (cur_slot != '0 || cur_visit.kind == KIND_ENTRY));
-        inv_slot_data : assert (u_walk.slot_hit_s0.position.channel == visit_channel
+        inv_slot_data :
+        assert (u_walk.slot_hit_s0.position.channel == visit_channel
                                 && u_walk.slot_hit_s0.position.bin == visit_bin
                                 && u_walk.slot_hit_s0.collision == visit_collision
-                                && u_walk.slot_hit_s0.charge == charge_tag(cur_ctx, cur_visit.hit)
-                                && u_walk.slot_hit_s0.peak == peak_tag(cur_ctx, cur_visit.hit));
+                                && u_walk.slot_hit_s0.charge == charge_tag(
+            cur_ctx, cur_visit.hit
+        ) && u_walk.slot_hit_s0.peak == peak_tag(
+            cur_ctx, cur_visit.hit
+        ));
         if (cur_slot != '0 || cur_phase != 3'd0) begin
-          inv_slot_count : assert (u_walk.visited_s1
+          inv_slot_count :
+          assert (u_walk.visited_s1
                                    == cur_slot + HIT_COUNT_W'(cur_phase != 3'd0)
                                    && u_walk.frame_s0.ctx == cur_ctx
                                    && u_walk.frame_s0.hits == cur_hits);
@@ -1075,31 +1120,39 @@ module hrl_walk_formal
 
         // cluster links
         if (cur_visit.kind == KIND_NEIGHBOR) begin
-          inv_link_neighbor : assert (!last_second_follows_q
-                                      && neighbors(visit_channel, visit_bin, last_channel_q, last_bin_q));
+          inv_link_neighbor :
+          assert (!last_second_follows_q && neighbors(
+              visit_channel, visit_bin, last_channel_q, last_bin_q
+          ));
         end
         if (cur_visit.kind == KIND_RETURN) begin
-          inv_link_return : assert (last_second_follows_q
-                                    && neighbors(visit_channel, visit_bin, entry_channel_q, entry_bin_q));
+          inv_link_return :
+          assert (last_second_follows_q && neighbors(
+              visit_channel, visit_bin, entry_channel_q, entry_bin_q
+          ));
         end
         if (cur_visit.kind != KIND_ENTRY && cur_visit.side == SIDE_FIRST && return_q.valid) begin
-          inv_link_entry : assert (committed[cur_ctx][return_q.hit]
+          inv_link_entry :
+          assert (committed[cur_ctx][return_q.hit]
                                    && !hit_collision[cur_ctx][return_q.hit]
                                    && hit_channel[cur_ctx][return_q.hit] == return_q.channel
                                    && hit_bin[cur_ctx][return_q.hit] == return_q.bin
-                                   && neighbors(return_q.channel, return_q.bin,
-                                                entry_channel_q, entry_bin_q));
+                                   && neighbors(
+              return_q.channel, return_q.bin, entry_channel_q, entry_bin_q
+          ));
         end
 
         if (cur_phase >= 3'd3) begin
-          inv_found : assert (u_walk.neighbor_found_s3 == search.first.valid
+          inv_found :
+          assert (u_walk.neighbor_found_s3 == search.first.valid
                               && (!search.first.valid
                                   || (u_walk.neighbor_cell_s3.hit == search.first.hit
                                       && u_walk.neighbor_cell_s3.channel == search.first.channel
                                       && u_walk.neighbor_cell_s3.bin == search.first.bin)));
         end
         if (cur_visit.side == SIDE_FIRST && (cur_visit.kind != KIND_ENTRY || cur_phase >= 3'd3)) begin
-          inv_return : assert (u_walk.return_valid_s3 == return_now.valid
+          inv_return :
+          assert (u_walk.return_valid_s3 == return_now.valid
                                && (!return_now.valid
                                    || (u_walk.return_cell_s3.hit == return_now.hit
                                        && u_walk.return_cell_s3.channel == return_now.channel
@@ -1113,34 +1166,39 @@ module hrl_walk_formal
         // next hit chosen
         if (cur_phase == 3'd4) begin
           if (cur_last) begin
-            inv_next_last : assert (u_walk.frame_done_s4
+            inv_next_last :
+            assert (u_walk.frame_done_s4
                                     && (walk_next_kind == NEXT_NONE || walk_next_kind == NEXT_FRAME));
             if (walk_next_kind == NEXT_FRAME) begin
-              inv_next_frame : assert (frame_valid_q && hit_count[walk_next] != '0
+              inv_next_frame :
+              assert (frame_valid_q && hit_count[walk_next] != '0
                                        && since_change[walk_next] >= AGE_W'(5)
                                        && u_walk.next_s4.ctx == walk_next
                                        && u_walk.next_s4.position.hit
                                           == HIT_W'(hit_count[walk_next] - HIT_COUNT_W'(1))
                                        && u_walk.next_s4.side == SIDE_FIRST
                                        && store_walk_row_rdata == row_of(
-                                           walk_next,
-                                           HIT_W'(hit_count[walk_next] - HIT_COUNT_W'(1))
-                                       ));
+                  walk_next, HIT_W'(hit_count[walk_next] - HIT_COUNT_W'(1))
+              ));
             end
           end else begin
-            inv_next : assert (!u_walk.frame_done_s4 && u_walk.next_s4.ctx == cur_ctx
+            inv_next :
+            assert (!u_walk.frame_done_s4 && u_walk.next_s4.ctx == cur_ctx
                                && u_walk.next_s4.position.hit == next_visit.hit
                                && u_walk.next_s4.side == next_visit.side
-                               && store_walk_row_rdata == row_of(cur_ctx, next_visit.hit)
-                               && (next_visit.kind != KIND_ENTRY || highest_pending.valid));
+                               && store_walk_row_rdata == row_of(
+                cur_ctx, next_visit.hit
+            ) && (next_visit.kind != KIND_ENTRY || highest_pending.valid));
             case (next_visit.kind)
               KIND_NEIGHBOR: begin
-                inv_next_neighbor : assert (walk_next_kind == NEXT_NEIGHBOR
+                inv_next_neighbor :
+                assert (walk_next_kind == NEXT_NEIGHBOR
                                             && u_walk.next_s4.position.channel == search.first.channel
                                             && u_walk.next_s4.position.bin == search.first.bin);
               end
               KIND_RETURN: begin
-                inv_next_return : assert (walk_next_kind == NEXT_RETURN
+                inv_next_return :
+                assert (walk_next_kind == NEXT_RETURN
                                           && u_walk.next_s4.position.channel == return_now.channel
                                           && u_walk.next_s4.position.bin == return_now.bin);
               end
@@ -1161,8 +1219,8 @@ module hrl_walk_formal
         if (ctx_state[ctx] == CTX_FILL) begin
           inv_order_fill : assert (fill_ctx == 1'(ctx));
         end
-        inv_count : assert (hit_count[ctx] <= HIT_COUNT_W'(MAX_HITS)
-                            && (emitted[ctx] & ~committed[ctx]) == '0);
+        inv_count :
+        assert (hit_count[ctx] <= HIT_COUNT_W'(MAX_HITS) && (emitted[ctx] & ~committed[ctx]) == '0);
         if (ctx_state[ctx] inside {CTX_FILL, CTX_ABORT, CTX_SCRUB, CTX_READY}) begin
           inv_not_emitted : assert (emitted[ctx] == '0);
         end
@@ -1176,13 +1234,14 @@ module hrl_walk_formal
         if (ctx_state[ctx] == CTX_SCRUB) begin
           inv_scrub_ctx : assert (scrub_busy_q && scrub_ctx_q == 1'(ctx));
         end
-        inv_since : assert (since_change[ctx] != '0
+        inv_since :
+        assert (since_change[ctx] != '0
                             && (since_change[ctx] != AGE_W'(1) || change_groups[ctx] != '0));
 
         // pend register and encoder
         inv_pend : assert (pend_walk_pending[ctx] == pending[ctx]);
-        inv_enc_changed : assert (enc_changed[ctx] == (since_change[ctx] == AGE_W'(1) ?
-                                  change_groups[ctx] : '0));
+        inv_enc_changed :
+        assert (enc_changed[ctx] == (since_change[ctx] == AGE_W'(1) ? change_groups[ctx] : '0));
         inv_enc_load : assert (enc_level1_load[ctx] == (since_change[ctx] == AGE_W'(2)));
         if (!enc_level1_load[ctx]) begin
           inv_enc_level2 : assert (enc_level2[ctx] == level2_expected[ctx]);
@@ -1213,24 +1272,25 @@ module hrl_walk_formal
     always_comb begin
       if (rst_n && cur_active && !visit_collision && cur_phase == 3'd1
           && u_walk.row_up_ok && u_walk.row_bin_ok[column]) begin
-        inv_read_up : assert (store_cell_rdata[cur_ctx][u_walk.row_bank[column]]
-                              == cell_word(cell_owner(
-            cur_ctx, visit_channel + CH_W'(1), u_walk.row_bin[column]
-        )));
+        inv_read_up :
+        assert (store_cell_rdata[cur_ctx][u_walk.row_bank[column]] == cell_word(
+            cell_owner(cur_ctx, visit_channel + CH_W'(1), u_walk.row_bin[column])
+        ));
       end
       if (rst_n && cur_active && !visit_collision && cur_phase == 3'd2) begin
         if (u_walk.row_up_ok && u_walk.row_bin_ok[column]) begin
-          inv_held_up : assert (u_walk.up_cell_s2[column] == cell_word(cell_owner(
-              cur_ctx, visit_channel + CH_W'(1), u_walk.row_bin[column]
-          )));
+          inv_held_up :
+          assert (u_walk.up_cell_s2[column] == cell_word(
+              cell_owner(cur_ctx, visit_channel + CH_W'(1), u_walk.row_bin[column])
+          ));
         end else begin
           inv_held_up_none : assert (!u_walk.up_cell_s2[column].valid);
         end
         if (u_walk.row_down_ok && u_walk.row_bin_ok[column]) begin
-          inv_read_down : assert (store_cell_rdata[cur_ctx][u_walk.row_bank[column]]
-                                  == cell_word(cell_owner(
-              cur_ctx, visit_channel - CH_W'(1), u_walk.row_bin[column]
-          )));
+          inv_read_down :
+          assert (store_cell_rdata[cur_ctx][u_walk.row_bank[column]] == cell_word(
+              cell_owner(cur_ctx, visit_channel - CH_W'(1), u_walk.row_bin[column])
+          ));
         end
       end
     end
