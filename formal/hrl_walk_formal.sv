@@ -308,6 +308,7 @@ module hrl_walk_formal
   hrl_idstore u_store (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .ctl_store_gate_en      ('1),
       .ingest_store_cell_en   (ingest_store_cell_en),
       .ingest_store_cell_we   (ingest_store_cell_we),
       .ingest_store_cell_ctx  (fill_ctx),
@@ -777,7 +778,8 @@ module hrl_walk_formal
         assign word = owner_map[ctx][bank][addr];
 
         always_comb begin
-          if (rst_n && (!store_ctl_init_busy || CELL_ADDR_W'(addr) < u_store.init_addr_s1)) begin
+          if (rst_n && (!(store_ctl_init_busy || u_store.init_write_s1)
+                        || CELL_ADDR_W'(addr) < u_store.init_addr_s1)) begin
             inv_cell : assert (cell_mem[ctx][bank][addr] == word);
           end
           if (rst_n) begin
@@ -977,8 +979,12 @@ module hrl_walk_formal
                              && since_change[fill_ctx] >= AGE_W'(2));
       end
 
-      // init and scrub
-      if (store_ctl_init_busy) begin
+      // init and scrub, the writes one cycle behind INIT_BUSY
+      inv_init_write :
+      assert (u_store.init_write_s1 ?
+              (u_store.init_addr_s1 == CELL_ADDR_W'(INIT_CYCLES - 1)) == !store_ctl_init_busy :
+              u_store.init_addr_s1 == '0);
+      if (store_ctl_init_busy || u_store.init_write_s1) begin
         inv_init :
         assert (ctx_state[0] == CTX_EMPTY && ctx_state[1] == CTX_EMPTY
                            && hit_count[0] == '0 && hit_count[1] == '0 && fill_ctx == 1'b0

@@ -27,6 +27,7 @@ module hrl_ctl
     input  logic                   store_ctl_scrub_done,
     output logic [    NUM_CTX-1:0] ctl_pend_clear_all,
     output logic [    NUM_CTX-1:0] ctl_pend_gate_en,
+    output logic [    NUM_CTX-1:0] ctl_store_gate_en,
 
     // walk and emit
     output logic                               ctl_walk_frame_valid,
@@ -119,6 +120,7 @@ module hrl_ctl
   logic walk_load_s0;
   logic [NUM_CTX-1:0] ctx_busy_s0;
   logic [NUM_CTX-1:0] pend_clear_s0;
+  logic [NUM_CTX-1:0] store_gate_s0;
   logic drain_valid_s0;
   logic [DRAIN_W-1:0] drain_cycles_s0;
 
@@ -128,6 +130,7 @@ module hrl_ctl
   logic ctl_store_scrub_ctx_s1;
   logic [HIT_COUNT_W-1:0] ctl_store_scrub_hits_s1;
   logic [NUM_CTX-1:0] ctl_pend_clear_all_s1;
+  logic [NUM_CTX-1:0] ctl_store_gate_en_s1;
   logic ctl_walk_frame_valid_s1;
   frame_desc_t ctl_walk_frame_s1;
 
@@ -328,6 +331,24 @@ module hrl_ctl
     end
   end
 
+  // RAM clock gates per context
+  // Loaded from the next state, so a gate is open in every cycle in which its context is not
+  // free, the grant cycle of the first cell read included. The INIT writes trail INIT_BUSY by one
+  // cycle, and so does the gate.
+  always_comb begin
+    for (int x = 0; x < NUM_CTX; x++) begin
+      store_gate_s0[x] = (ctx_state_s0[x] != CTX_FREE) || store_ctl_init_busy;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_store_gate_en_s1 <= '0;
+    end else if (store_gate_s0 != ctl_store_gate_en_s1) begin
+      ctl_store_gate_en_s1 <= store_gate_s0;
+    end
+  end
+
   // fill order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -489,6 +510,7 @@ module hrl_ctl
   assign ctl_store_scrub_ctx = ctl_store_scrub_ctx_s1;
   assign ctl_store_scrub_hits = ctl_store_scrub_hits_s1;
   assign ctl_pend_clear_all = ctl_pend_clear_all_s1;
+  assign ctl_store_gate_en = ctl_store_gate_en_s1;
   assign ctl_walk_frame_valid = ctl_walk_frame_valid_s1;
   assign ctl_walk_frame = ctl_walk_frame_s1;
 

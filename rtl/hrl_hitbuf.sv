@@ -3,6 +3,7 @@ module hrl_hitbuf
 (
     input  logic                          clk,
     input  logic                          rst_n,
+    input  logic          [  NUM_CTX-1:0] ctl_store_gate_en,
     input  logic                          ingest_hitbuf_word_en,
     input  payload_addr_t                 ingest_hitbuf_word_addr,
     input  logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
@@ -106,12 +107,13 @@ module hrl_hitbuf
     end
 
     hrl_ram_sp #(
-        .DEPTH(MAX_HITS),
-        .WIDTH($bits(payload_ptr_t))
+        .DEPTH       (MAX_HITS),
+        .WIDTH       ($bits(payload_ptr_t)),
+        .GATE_BY_ADDR(1'b0)
     ) u_ptr_table (
         .clk  (clk),
         .rst_n(rst_n),
-        .gate_en(ptr_req.en),
+        .gate_en(ctl_store_gate_en[ctx]),
         .en   (ptr_req.en),
         .we   (ptr_req.we),
         .addr (ptr_req.addr),

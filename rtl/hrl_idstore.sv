@@ -3,6 +3,7 @@ module hrl_idstore
 (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic     [    NUM_CTX-1:0] ctl_store_gate_en,
     input  logic                       ingest_store_cell_en,
     input  logic                       ingest_store_cell_we,
     input  logic                       ingest_store_cell_ctx,
@@ -44,6 +45,7 @@ module hrl_idstore
   } row_req_t;
 
   logic init_busy_s1;
+  logic init_write_s1;
   logic [CELL_ADDR_W-1:0] init_addr_s1;
 
   logic scrub_row_en;
@@ -69,18 +71,29 @@ module hrl_idstore
   logic walk_row_ctx_s1;
 
   // init after reset
+  // The bank gates are closed in reset and open from a flop one cycle later, so the writes
+  // trail INIT_BUSY by one cycle and the last one falls in the first cycle after INIT. No commit
+  // can reach a bank in that cycle, because the first word is accepted in it at the earliest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_busy_s1 <= 1'b1;
-    end else if (init_busy_s1 && (init_addr_s1 == CELL_ADDR_W'(INIT_CYCLES - 1))) begin
+    end else if (init_write_s1 && (init_addr_s1 == CELL_ADDR_W'(INIT_CYCLES - 2))) begin
       init_busy_s1 <= 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      init_write_s1 <= 1'b0;
+    end else if (init_write_s1 != init_busy_s1) begin
+      init_write_s1 <= init_busy_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       init_addr_s1 <= '0;
-    end else if (init_busy_s1) begin
+    end else if (init_write_s1) begin
       init_addr_s1 <= init_addr_s1 + 1'b1;
     end
   end
@@ -118,7 +131,7 @@ module hrl_idstore
       cell_req_t cell_req;
       cell_t cell_rdata;
 
-      assign init_cell_req[ctx][bank] = init_busy_s1;
+      assign init_cell_req[ctx][bank] = init_write_s1;
       assign scrub_cell_req[ctx][bank] = scrub_cell_en && (scrub_cell_ctx == 1'(ctx))
           && (scrub_cell_bank == BANK_W'(bank));
       assign walk_cell_req[ctx][bank] = walk_store_cell_en[bank]
@@ -149,12 +162,13 @@ module hrl_idstore
       end
 
       hrl_ram_sp #(
-          .DEPTH(CELL_DEPTH),
-          .WIDTH($bits(cell_t))
+          .DEPTH       (CELL_DEPTH),
+          .WIDTH       ($bits(cell_t)),
+          .GATE_BY_ADDR(1'b0)
       ) u_bank (
           .clk  (clk),
           .rst_n(rst_n),
-          .gate_en(cell_req.en),
+          .gate_en(ctl_store_gate_en[ctx]),
           .en   (cell_req.en),
           .we   (cell_req.we),
           .addr (cell_req.addr),
@@ -190,12 +204,13 @@ module hrl_idstore
     end
 
     hrl_ram_sp #(
-        .DEPTH(MAX_HITS),
-        .WIDTH($bits(hit_row_t))
+        .DEPTH       (MAX_HITS),
+        .WIDTH       ($bits(hit_row_t)),
+        .GATE_BY_ADDR(1'b0)
     ) u_hit_table (
         .clk  (clk),
         .rst_n(rst_n),
-        .gate_en(row_req.en),
+        .gate_en(ctl_store_gate_en[ctx]),
         .en   (row_req.en),
         .we   (row_req.we),
         .addr (row_req.addr),

@@ -97,6 +97,7 @@ module hrl_top
   logic store_ctl_scrub_done;
   logic [NUM_CTX-1:0] ctl_pend_clear_all;
   logic [NUM_CTX-1:0] ctl_pend_gate_en;
+  logic [NUM_CTX-1:0] ctl_store_gate_en;
 
   // ctl, walk and emit
   logic ctl_walk_frame_valid;
@@ -173,6 +174,7 @@ module hrl_top
   hrl_idstore u_idstore (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
+      .ctl_store_gate_en      (ctl_store_gate_en),
       .ingest_store_cell_en   (ingest_store_cell_en),
       .ingest_store_cell_we   (ingest_store_cell_we),
       .ingest_store_cell_ctx  (ingest_store_cell_ctx),
@@ -221,6 +223,7 @@ module hrl_top
     hrl_hitbuf u_hitbuf (
         .clk                     (clk),
         .rst_n                   (rst_sync_n),
+        .ctl_store_gate_en       (ctl_store_gate_en),
         .ingest_hitbuf_ptr_en    (ingest_hitbuf_ptr_en),
         .ingest_hitbuf_ptr_ctx   (ingest_hitbuf_ptr_ctx),
         .ingest_hitbuf_ptr_addr  (ingest_hitbuf_ptr_addr),
@@ -340,6 +343,7 @@ module hrl_top
       .store_ctl_scrub_done       (store_ctl_scrub_done),
       .ctl_pend_clear_all         (ctl_pend_clear_all),
       .ctl_pend_gate_en           (ctl_pend_gate_en),
+      .ctl_store_gate_en          (ctl_store_gate_en),
       .ctl_walk_frame_valid       (ctl_walk_frame_valid),
       .ctl_walk_frame             (ctl_walk_frame),
       .walk_ctl_frame_take        (walk_ctl_frame_take),

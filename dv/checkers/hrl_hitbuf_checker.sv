@@ -3,6 +3,7 @@ module hrl_hitbuf_checker
 (
     input logic                                 clk,
     input logic                                 rst_n,
+    input logic          [         NUM_CTX-1:0] ctl_store_gate_en,
     input logic          [PAYLOAD_SEGMENTS-1:0] fill_word_req,
     input logic          [PAYLOAD_SEGMENTS-1:0] emit_word_req,
     input logic          [         NUM_CTX-1:0] fill_ptr_req,
@@ -19,6 +20,11 @@ module hrl_hitbuf_checker
   a_ptr_ctx_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) (fill_ptr_req & walk_ptr_req) == '0);
 
+  // every pointer table access falls in a cycle in which its gate is open
+  a_ptr_access_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((fill_ptr_req | walk_ptr_req) & ~ctl_store_gate_en) == '0);
+
   a_ingest_segment_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingest_hitbuf_word_en |-> ingest_hitbuf_word_addr.segment < SEGMENT_W'(PAYLOAD_SEGMENTS));
@@ -32,6 +38,7 @@ endmodule
 bind hrl_hitbuf hrl_hitbuf_checker u_hitbuf_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .ctl_store_gate_en      (ctl_store_gate_en),
     .fill_word_req          (fill_word_req),
     .emit_word_req          (emit_word_req),
     .fill_ptr_req           (fill_ptr_req),

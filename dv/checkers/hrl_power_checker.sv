@@ -107,7 +107,8 @@ module hrl_power_checker
   // cell banks, hit tables, init and scrub
   task automatic add_idstore(inout int unsigned flops, inout int unsigned loaded);
     add(flops, loaded, 1, 1'b1);
-    add(flops, loaded, CELL_ADDR_W, u_idstore.init_busy_s1);
+    add(flops, loaded, 1, u_idstore.init_write_s1 != u_idstore.init_busy_s1);
+    add(flops, loaded, CELL_ADDR_W, u_idstore.init_write_s1);
     add(flops, loaded, 1, u_idstore.walk_store_row_en);
     add(flops, loaded, 7, 1'b1);
     add(flops, loaded, HIT_W, u_idstore.u_scrub.ctl_store_scrub_start);
@@ -303,6 +304,8 @@ module hrl_power_checker
     add(flops, loaded, $bits(u_ctl.scrub_wait_s1) + 2, 1'b1);
     add(flops, loaded, 1 + HIT_COUNT_W, u_ctl.scrub_start_s0);
     add(flops, loaded, $bits(u_ctl.ctl_pend_clear_all_s1) + 1, 1'b1);
+    add(flops, loaded, $bits(u_ctl.ctl_store_gate_en_s1),
+        u_ctl.store_gate_s0 != u_ctl.ctl_store_gate_en_s1);
     add(flops, loaded, $bits(u_ctl.fill_seq_s1) + 1, u_ctl.ingest_ctl_fill_done);
     add(flops, loaded, 1, u_ctl.walk_ctl_frame_take);
     add(flops, loaded, 1, 1'b1);

@@ -34,6 +34,7 @@ module hrl_power_macro_checker
   logic [STACK_BANKS-1:0] id_owned;
   logic [RECORD_ROWS-1:0] record_owned;
   logic reset_held;
+  logic init_last;
 
   // gated clock edges per RAM row, weighted by the macros of the row at the end
   longint unsigned cycles;
@@ -71,8 +72,17 @@ module hrl_power_macro_checker
   endfunction
 
   // A context owns no RAM while its pend clock gate is closed, which ctl keeps open from the fill
-  // grant to the walk release. INIT writes every bank of both contexts.
-  assign ctx_idle = ~ctl_pend_gate_en & {NUM_CTX{!store_ctl_init_busy}};
+  // grant to the walk release. INIT writes every bank of both contexts, and its last write falls
+  // in the first cycle after INIT_BUSY.
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      init_last <= 1'b0;
+    end else begin
+      init_last <= store_ctl_init_busy;
+    end
+  end
+
+  assign ctx_idle = ~ctl_pend_gate_en & {NUM_CTX{!(store_ctl_init_busy || init_last)}};
 
   always_comb begin
     for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
@@ -107,7 +117,7 @@ module hrl_power_macro_checker
   end
 
   // The reset must have been seen at one edge before, so that every control flop holds its reset
-  // value. The cell banks are left out because INIT runs in reset.
+  // value.
   initial reset_held = 1'b0;
 
   always @(posedge clk) begin
@@ -129,6 +139,9 @@ module hrl_power_macro_checker
 
       a_idle_ctx_bank_unclocked :
       assert property (@(posedge bank_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
+
+      a_reset_bank_unclocked :
+      assert property (@(posedge bank_gclk) rst_sync_n || !reset_held);
 
       always @(posedge bank_gclk) begin
         if (rst_sync_n) begin

@@ -86,6 +86,11 @@ module hrl_idstore_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       store_ctl_init_busy == (init_cycles < INIT_COUNT_W'(INIT_CYCLES)));
 
+  a_init_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_cell_req == {NUM_CTX * NUM_BANKS{(init_cycles != '0)
+      && (init_cycles <= INIT_COUNT_W'(INIT_CYCLES))}});
+
   // scrub
   a_scrub_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,9 +268,14 @@ module hrl_store_idle_checker
     input logic                              clk,
     input logic                              rst_n,
     input logic [NUM_CTX-1:0]                ctl_pend_gate_en,
+    input logic [NUM_CTX-1:0]                ctl_store_gate_en,
+    input logic [NUM_CTX-1:0][NUM_BANKS-1:0] init_cell_req,
     input logic [NUM_CTX-1:0][NUM_BANKS-1:0] scrub_cell_req,
     input logic [NUM_CTX-1:0][NUM_BANKS-1:0] walk_cell_req,
-    input logic [NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req
+    input logic [NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req,
+    input logic [NUM_CTX-1:0]                scrub_row_req,
+    input logic [NUM_CTX-1:0]                walk_row_req,
+    input logic [NUM_CTX-1:0]                fill_row_req
 );
 
   // no bank access in a context whose clock gate is off, init aside
@@ -274,6 +284,16 @@ module hrl_store_idle_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         !ctl_pend_gate_en[ctx] |->
         (scrub_cell_req[ctx] | walk_cell_req[ctx] | fill_cell_req[ctx]) == '0);
+
+    // every bank and hit table access falls in a cycle in which the context's gate is open
+    a_bank_access_gated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (init_cell_req[ctx] | scrub_cell_req[ctx] | walk_cell_req[ctx] | fill_cell_req[ctx])
+        != '0 |-> ctl_store_gate_en[ctx]);
+
+    a_table_access_gated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_row_req[ctx] || walk_row_req[ctx] || fill_row_req[ctx] |-> ctl_store_gate_en[ctx]);
   end
 
 endmodule
@@ -286,12 +306,12 @@ module hrl_store_walk_checker
     input logic                       rst_n,
     input logic                       ingest_store_row_en,
     input logic                       ingest_store_row_ctx,
-    input logic     [      HIT_W-1:0] ingest_store_row_addr,
+    input logic        [   HIT_W-1:0] ingest_store_row_addr,
     input hit_row_t                   ingest_store_row_wdata,
-    input logic     [    NUM_CTX-1:0] ctl_pend_clear_all,
-    input logic     [   MAX_HITS-1:0] pend_walk_pending    [NUM_CTX],
-    input logic     [    NUM_CTX-1:0] walk_pend_clear_en,
-    input logic     [      HIT_W-1:0] walk_pend_clear_hit,
+    input logic        [ NUM_CTX-1:0] ctl_pend_clear_all,
+    input logic        [MAX_HITS-1:0] pend_walk_pending     [NUM_CTX],
+    input logic        [ NUM_CTX-1:0] walk_pend_clear_en,
+    input logic        [   HIT_W-1:0] walk_pend_clear_hit,
     input frame_desc_t                ctl_walk_frame,
     input logic                       walk_ctl_frame_take,
     input logic                       walk_ctl_release,
@@ -458,12 +478,17 @@ bind hrl_pend_enc hrl_pend_enc_checker #(
 );
 
 bind hrl_top hrl_store_idle_checker u_store_idle_checker (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .ctl_pend_gate_en(ctl_pend_gate_en),
-    .scrub_cell_req  (u_idstore.scrub_cell_req),
-    .walk_cell_req   (u_idstore.walk_cell_req),
-    .fill_cell_req   (u_idstore.fill_cell_req)
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .ctl_pend_gate_en (ctl_pend_gate_en),
+    .ctl_store_gate_en(ctl_store_gate_en),
+    .init_cell_req    (u_idstore.init_cell_req),
+    .scrub_cell_req   (u_idstore.scrub_cell_req),
+    .walk_cell_req    (u_idstore.walk_cell_req),
+    .fill_cell_req    (u_idstore.fill_cell_req),
+    .scrub_row_req    (u_idstore.scrub_row_req),
+    .walk_row_req     (u_idstore.walk_row_req),
+    .fill_row_req     (u_idstore.fill_row_req)
 );
 
 bind hrl_top hrl_store_walk_checker u_store_walk_checker (
