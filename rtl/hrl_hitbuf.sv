@@ -1,23 +1,24 @@
 module hrl_hitbuf
   import hrl_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic          [  NUM_CTX-1:0] ctl_store_gate_en,
-    input  logic                          ingest_hitbuf_word_en,
-    input  payload_addr_t                 ingest_hitbuf_word_addr,
-    input  logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
-    input  logic                          emit_hitbuf_word_en,
-    input  payload_addr_t                 emit_hitbuf_word_addr,
-    output logic          [AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
-    input  logic                          ingest_hitbuf_ptr_en,
-    input  logic                          ingest_hitbuf_ptr_ctx,
-    input  logic          [    HIT_W-1:0] ingest_hitbuf_ptr_addr,
-    input  payload_ptr_t                  ingest_hitbuf_ptr_wdata,
-    input  logic                          walk_store_row_en,
-    input  logic                          walk_store_row_ctx,
-    input  logic          [    HIT_W-1:0] walk_store_row_addr,
-    output payload_ptr_t                  hitbuf_walk_ptr_rdata
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic          [         NUM_CTX-1:0] ctl_store_gate_en,
+    input  logic          [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en,
+    input  logic                                 ingest_hitbuf_word_en,
+    input  payload_addr_t                        ingest_hitbuf_word_addr,
+    input  logic          [       AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+    input  logic                                 emit_hitbuf_word_en,
+    input  payload_addr_t                        emit_hitbuf_word_addr,
+    output logic          [       AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
+    input  logic                                 ingest_hitbuf_ptr_en,
+    input  logic                                 ingest_hitbuf_ptr_ctx,
+    input  logic          [           HIT_W-1:0] ingest_hitbuf_ptr_addr,
+    input  payload_ptr_t                         ingest_hitbuf_ptr_wdata,
+    input  logic                                 walk_store_row_en,
+    input  logic                                 walk_store_row_ctx,
+    input  logic          [           HIT_W-1:0] walk_store_row_addr,
+    output payload_ptr_t                         hitbuf_walk_ptr_rdata
 );
 
   typedef struct packed {
@@ -69,12 +70,13 @@ module hrl_hitbuf
     end
 
     hrl_ram_sp #(
-        .DEPTH(SEGMENT_WORDS),
-        .WIDTH(AXIS_IN_W)
+        .DEPTH       (SEGMENT_WORDS),
+        .WIDTH       (AXIS_IN_W),
+        .GATE_BY_ADDR(1'b0)
     ) u_segment (
         .clk  (clk),
         .rst_n(rst_n),
-        .gate_en(word_req.en),
+        .gate_en(ingest_hitbuf_gate_en[segment]),
         .en   (word_req.en),
         .we   (word_req.we),
         .addr (word_req.addr),

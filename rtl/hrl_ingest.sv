@@ -39,9 +39,10 @@ module hrl_ingest
     output logic         [HIT_W-1:0] ingest_hitbuf_ptr_addr,
     output payload_ptr_t             ingest_hitbuf_ptr_wdata,
 
-    output logic                          ingest_hitbuf_word_en,
-    output payload_addr_t                 ingest_hitbuf_word_addr,
-    output logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+    output logic                                 ingest_hitbuf_word_en,
+    output payload_addr_t                        ingest_hitbuf_word_addr,
+    output logic          [       AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+    output logic          [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en,
 
     output logic [NUM_CTX-1:0] ingest_pend_set_en,
     output logic [  HIT_W-1:0] ingest_pend_set_hit,
@@ -83,6 +84,7 @@ module hrl_ingest
       .ingest_hitbuf_word_en(ingest_hitbuf_word_en),
       .ingest_hitbuf_word_addr(ingest_hitbuf_word_addr),
       .ingest_hitbuf_word_wdata(ingest_hitbuf_word_wdata),
+      .ingest_hitbuf_gate_en(ingest_hitbuf_gate_en),
       .queue_parse_count(queue_count),
       .parse_queue_push(queue_push),
       .parse_queue_entry(queue_push_entry)

@@ -69,6 +69,7 @@ module hrl_top
   logic ingest_hitbuf_word_en;
   payload_addr_t ingest_hitbuf_word_addr;
   logic [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata;
+  logic [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en;
   logic [NUM_CTX-1:0] ingest_pend_set_en;
   logic [HIT_W-1:0] ingest_pend_set_hit;
   cell_t store_cell_rdata[NUM_CTX][NUM_BANKS];
@@ -165,6 +166,7 @@ module hrl_top
       .ingest_hitbuf_word_en      (ingest_hitbuf_word_en),
       .ingest_hitbuf_word_addr    (ingest_hitbuf_word_addr),
       .ingest_hitbuf_word_wdata   (ingest_hitbuf_word_wdata),
+      .ingest_hitbuf_gate_en      (ingest_hitbuf_gate_en),
       .ingest_pend_set_en         (ingest_pend_set_en),
       .ingest_pend_set_hit        (ingest_pend_set_hit),
       .store_cell_rdata           (store_cell_rdata)
@@ -224,6 +226,7 @@ module hrl_top
         .clk                     (clk),
         .rst_n                   (rst_sync_n),
         .ctl_store_gate_en       (ctl_store_gate_en),
+        .ingest_hitbuf_gate_en   (ingest_hitbuf_gate_en),
         .ingest_hitbuf_ptr_en    (ingest_hitbuf_ptr_en),
         .ingest_hitbuf_ptr_ctx   (ingest_hitbuf_ptr_ctx),
         .ingest_hitbuf_ptr_addr  (ingest_hitbuf_ptr_addr),
@@ -253,6 +256,7 @@ module hrl_top
             ingest_hitbuf_word_en,
             ingest_hitbuf_word_addr,
             ingest_hitbuf_word_wdata,
+            ingest_hitbuf_gate_en,
             emit_hitbuf_word_en,
             emit_hitbuf_word_addr
         };

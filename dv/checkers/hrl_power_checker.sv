@@ -407,7 +407,8 @@ module hrl_power_checker
     task automatic add_ingest_payload(inout int unsigned flops, inout int unsigned loaded);
       add(flops, loaded, $bits(payload_addr_t) + 1 + FRAME_SEGMENTS_W,
           u_ingest.u_parse.word_valid_s1);
-      add(flops, loaded, $bits(u_ingest.u_parse.g_segments.free_segments_s1) + 1,
+      add(flops, loaded, $bits(u_ingest.u_parse.g_segments.free_segments_s1) + 1 + $bits(
+          u_ingest.u_parse.g_segments.segment_gate_s1) + SEGMENT_W,
           u_ingest.u_parse.g_segments.segment_take_s1 || u_ingest.u_parse.ctl_ingest_payload_free);
       add(flops, loaded, $bits(payload_ptr_t), u_ingest.u_parse.header_load_s1);
 
