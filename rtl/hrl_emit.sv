@@ -58,6 +58,7 @@ module hrl_emit
   cluster_record_t                          record_read_rdata;
   logic                                     record_write;
   logic                                     record_read;
+  logic                                     record_access;
   logic                                     read_axis_valid;
   logic            [             OUT_W-1:0] read_axis_data;
   beat_side_t                               read_axis_side;
@@ -99,6 +100,8 @@ module hrl_emit
 
   // The walk writes the ring part that the emitter may be reading, so the write goes first and
   // the emitter repeats its request in the next cycle.
+  // Every term of the ring enables and addresses comes from pointer and state flops, with no RAM
+  // read data in the same cycle, so each ring gate follows its access and its row bits.
   if (BUILD == BUILD_F) begin : g_idstack
     logic         [STACK_BANK_W-1:0] write_bank;
     logic         [STACK_BANK_W-1:0] read_bank;
@@ -112,19 +115,22 @@ module hrl_emit
     for (genvar bank = 0; bank < STACK_BANKS; bank++) begin : g_bank
       logic bank_write;
       logic bank_read;
+      logic bank_access;
 
       assign bank_write = stack_idstack_we && (write_bank == STACK_BANK_W'(bank));
       assign bank_read = read_idstack_req && idstack_read_grant
           && (read_bank == STACK_BANK_W'(bank));
+      assign bank_access = bank_write || bank_read;
 
       hrl_ram_sp #(
-          .DEPTH(STACK_BANK_DEPTH),
-          .WIDTH(STACK_ENTRY_W)
+          .DEPTH       (STACK_BANK_DEPTH),
+          .WIDTH       (STACK_ENTRY_W),
+          .GATE_BY_ADDR(1'b1)
       ) u_idstack (
           .clk(clk),
           .rst_n(rst_n),
-          .gate_en(bank_write || bank_read),
-          .en(bank_write || bank_read),
+          .gate_en(bank_access),
+          .en(bank_access),
           .we(bank_write),
           .addr (bank_write ? stack_idstack_addr[STACK_BANK_ADDR_W-1:0]
                             : read_idstack_addr[STACK_BANK_ADDR_W-1:0]),
@@ -149,15 +155,17 @@ module hrl_emit
   assign record_read_grant = !stack_record_we;
   assign record_write = stack_record_we;
   assign record_read = read_record_req && record_read_grant;
+  assign record_access = record_write || record_read;
 
   hrl_ram_sp #(
-      .DEPTH(RECORD_RING_DEPTH),
-      .WIDTH(RECORD_W)
+      .DEPTH       (RECORD_RING_DEPTH),
+      .WIDTH       (RECORD_W),
+      .GATE_BY_ADDR(1'b1)
   ) u_record (
       .clk  (clk),
       .rst_n(rst_n),
-      .gate_en(record_write || record_read),
-      .en   (record_write || record_read),
+      .gate_en(record_access),
+      .en   (record_access),
       .we   (record_write),
       .addr (record_write ? stack_record_addr : read_record_addr),
       .wdata(stack_record_wdata),
