@@ -385,12 +385,95 @@ granted. Pipeline flops load only when their stage holds valid data, and a
 RAM is enabled only on an access.
 
 Every RAM built from macros has a clock gate per row of macros inside
-``hrl_ram_sp``, enabled only in a cycle in which that row is read or written.
-The macros of a frame context that holds no frame, of a free payload segment
-and of a ring RAM that no frame uses therefore see no clock edge, and the
-macro clock power follows the access rate instead of the clock rate. INIT and
-scrub writes are accesses like any other. The cell banks are clocked while
-reset is held, because INIT starts in reset and writes cell 0 until reset is
-released. Every other gate stays closed in reset. The read data of a macro
-RAM is held in flops on the free-running clock, so no consumer depends on a
-macro output between clock edges.
+``hrl_ram_sp``. After clock tree synthesis the enable of a gate must settle
+before the clock reaches the gate, which is earlier than the clock of the
+macros behind it. Every gate enable (gate_en of the wrapper) is therefore a
+flop or logic of flops, and no gate enable depends on the read data of a RAM
+in the same cycle or on logic decided from it. The access itself (en, we and
+addr) may still be decided late in the cycle, because it reaches only the
+macro pins. RAMs of 4,096 bits or less are flops and have no gate.
+
+The cell banks, the hit table and, in F, the pointer table of a frame context
+share one gate enable, ctl_store_gate_en, a flop per context in ``hrl_ctl``
+that is loaded from the context's next state. It is high in every cycle in
+which the context is not free: from the grant cycle, in which ingest reads the
+frame's first cell, through fill, scrub, settle, the prefetch of the entry row
+and the walk, to the release. It is also high during INIT. The macros of a
+held context are clocked in every cycle, and the choice of access, which in
+the walk depends on the previous bank read, stays on en. Each payload segment
+(F) has a gate flop of its own in parse. It is set in the cycle before the
+segment's first write and cleared when the frame that holds the segment has
+left, at the free pulse, so it also covers the last read. The rings, the
+frame queue and the commit queue keep gates that follow their accesses, with
+gate_en equal to en and decoded with the row bits of addr, because every term
+of their enables and addresses comes from pointer and state flops.
+
+INIT writes the 16 cell banks one cycle behind STATUS.INIT_BUSY, from the
+second cycle after reset to the first cycle after INIT_BUSY falls, because
+the gates open from a flop that is cleared in reset. No commit can reach a
+bank in that last cycle. Every macro gate is closed while reset is held. A
+frame context that holds no frame, a free payload segment and a ring RAM
+that no frame uses see no clock edge. The read data of a macro RAM is held in
+flops on the free-running clock, so no consumer depends on a macro output
+between clock edges.
+
+Clock gates
+~~~~~~~~~~~
+
+Every ``hrl_clkgate`` of the block is listed below with the source of its
+enable. "Flops only" means that the enable and, where GATE_BY_ADDR is 1, the
+address row bits are logic of the named flops, with no RAM output in the
+same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - gate
+     - enable
+     - GATE_BY_ADDR
+     - why the enable meets the rule
+   * - u_idstore cell banks (16), hit tables (2)
+     - ctl_store_gate_en[ctx]
+     - 0
+     - one flop per context in hrl_ctl (ctl_store_gate_en_s1), loaded from
+       ctx_state_s0 and store_ctl_init_busy
+   * - u_hitbuf pointer tables (2, F)
+     - ctl_store_gate_en[ctx]
+     - 0
+     - as for the cell banks
+   * - u_hitbuf payload segments (12, F)
+     - ingest_hitbuf_gate_en[segment]
+     - 0
+     - one flop per segment in hrl_ingest_parse (segment_gate_s1), set by
+       the segment take and cleared by ctl_ingest_payload_free
+   * - u_emit ID stack ring banks (4, F)
+     - bank write or granted bank read
+     - 1
+     - flops only: the write flops of hrl_emit_stack (hit_write_s1,
+       header_write_s2 and their addresses), and in hrl_emit_read the walker
+       state and address flops, the item FIFO count, the progress counters
+       and the head flops of the frame queue. A header read loads the walker
+       flops, which are used from the next cycle
+   * - u_emit record ring rows (2)
+     - record write or granted record read
+     - 1
+     - flops only: record_write_s4, records_written, prefetch_count,
+       prefetch_pending_s1 and the record FIFO count
+   * - u_emit frame queue rows (2)
+     - RAM write or read of hrl_emit_frames
+     - 1
+     - flops only: the push flop of hrl_emit_stack, the queue's index, head
+       count and read flops, and a pop decided from the walker state, the
+       item FIFO count and the head flops. RAM read data goes to the head
+       flops
+   * - u_ingest commit queue banks (2)
+     - RAM write or read of hrl_ingest_queue
+     - 1
+     - flops only: the push flop of parse, the queue's index, head count and
+       read flops, and a pop decided from the grant and commit flops and the
+       head flops. RAM read data goes to the head flops
+   * - g_pend pending register and encoder (2)
+     - ctl_pend_gate_en[ctx]
+     - none
+     - decoded from ctx_state_s1 and out_of_reset_s1 of hrl_ctl. It is
+       high in reset so that the gated flops see an edge while reset is held

@@ -793,13 +793,15 @@ added inside the units. Status and data signals between units are driven by
 flops of the producer. RAM requests may be decoded from the requester's flops
 in the cycle they are presented. Every request is a single-cycle pulse, and
 read data from a RAM is valid in the cycle after the request and held until
-the next read.
+the next read. A RAM's clock-gate enable must be a flop or logic of flops
+that does not depend on any RAM's read data in the same cycle, and it must be
+high in every cycle in which the RAM's en is high.
 
 RAM wrapper
 ^^^^^^^^^^^
 
 Every RAM is an instance of the single-port wrapper ``hrl_ram_sp #(DEPTH,
-WIDTH)``.
+WIDTH, GATE_BY_ADDR)``.
 
 .. list-table::
    :header-rows: 1
@@ -813,6 +815,9 @@ WIDTH)``.
    * - rst_n
      - logic
      - active-low asynchronous reset of the read tracking flop
+   * - gate_en
+     - logic
+     - opens the row clock gates in this cycle
    * - en
      - logic
      - access in this cycle
@@ -838,13 +843,14 @@ start random, and rdata is scrambled after every write.
 Arrays of 4,096 bits or less are built from flops. Larger arrays are built
 from fakeram7_2048x39 macros in rows of 2,048 words, with as many 39-bit
 columns as the width needs. Each row is clocked through its own
-``hrl_clkgate``, enabled when en is high and addr selects the row, so a macro
-sees a clock edge only in a cycle in which it is read or written. The read
+``hrl_clkgate``, enabled by gate_en, and with GATE_BY_ADDR = 1 only when addr
+also selects the row. en alone enables the macro access, so a row can see a
+clock edge without an access but never an access without an edge. The read
 tracking flop (set in the cycle after a read), the row select of the last
 read and the read data hold flops run on the free-running clock. The hold
 flops take the macro output in the cycle after a read, so rdata never depends
 on a macro that is not clocked. Nothing in the wrapper needs a clock edge in
-reset, and a row gate is open in reset only while its en is high. The
+reset, and a row gate is open in reset only while its gate_en is high. The
 simulation model places the same gates in front of its arrays.
 
 ingest to ctl
@@ -966,6 +972,11 @@ the hit table row is set by the commit stage from the cell it reads.
        ingest_hitbuf_word_wdata
      - logic, payload_addr_t, [63:0]
      - payload word write (F), {segment, offset}
+   * - ingest_hitbuf_gate_en
+     - [PAYLOAD_SEGMENTS-1:0]
+     - F: clock gate enable of each payload segment, a flop. High from the
+       cycle of the segment's first word write up to and including the cycle
+       of the free pulse that returns it. Low in S
    * - ingest_pend_set_en, ingest_pend_set_hit
      - [NUM_CTX-1:0], [HIT_W-1:0]
      - set one pend bit
@@ -1026,7 +1037,16 @@ ctl to store and pend
        net reaches reset pins only
    * - store_ctl_init_busy
      - level
-     - INIT in progress, high from the first cycle after reset
+     - INIT in progress, high from the first cycle after reset for
+       INIT_CYCLES cycles. The INIT writes follow one cycle later, from the
+       second cycle after reset to the first cycle after INIT_BUSY falls
+   * - ctl_store_gate_en
+     - [NUM_CTX-1:0]
+     - clock gate enable of the cell banks, the hit table and (F) the pointer
+       table of a context, a flop. High in every cycle in which the context
+       is not free, from the cycle of ctl_ingest_fill_grant to the cycle of
+       walk_ctl_release, and one cycle behind store_ctl_init_busy. Low while
+       reset is held
    * - ctl_store_scrub_start, ctl_store_scrub_ctx, ctl_store_scrub_hits
      - pulse, logic, [HIT_COUNT_W-1:0]
      - replay hit table rows 0 to hits-1 of the context and clear each
@@ -1043,7 +1063,7 @@ ctl to store and pend
        and in the cycle its fill is granted. It is also high while the logic
        is in reset and in the first cycle after, so that the gated flops see
        a clock edge in reset even when the reset has no falling edge in
-       simulation. Combinational from ctl's state and the grant
+       simulation. Decoded from ctl's state flops
 
 ctl, walk and emit
 ^^^^^^^^^^^^^^^^^^

@@ -197,7 +197,10 @@ on every bank, the walk slot (five cycles, at most seven cell accesses, no
 bank access for a collision hit, release 5n cycles after take, zero gap
 between walks), the encoder latency, the clock gates and the flop enables of
 idle contexts, and the sequencing of contexts, emission rings and payload
-segments. Their cover properties form the cover points of the test plan, and
+segments. Every access to a cell bank, hit table, pointer table or payload
+segment must fall in a cycle in which that RAM's gate enable is high, and no
+macro row may see a clock edge while reset is held or while no frame owns
+it. Their cover properties form the cover points of the test plan, and
 ``make coverage`` fails if any is never hit.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
@@ -234,9 +237,9 @@ The harness also fixes the following, which the proof therefore leaves out:
 
 * Charge and peak of a hit carry its context and hit number, and the pointer
   input is tied to zero. These values only pass through the walk.
-* ctl_pend_gate_en is held high and the library clock gate is replaced by a
-  wire, so the pend flops load on every edge. The gating is checked by the
-  store checker in simulation.
+* ctl_pend_gate_en and ctl_store_gate_en are held high and the library clock
+  gate is replaced by a wire, so the pend flops load on every edge. The gating
+  is checked by the store and hitbuf checkers in simulation.
 * The RAMs keep their read data after a write, as the flop arrays do. The
   walk never reads a RAM that a commit writes (property ctx_cells and
   ctx_rows), and the simulation model scrambles that data.

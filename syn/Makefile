@@ -26,7 +26,8 @@ pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout
 
 .PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
-	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS))
+	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) \
+	gate-audit $(addprefix gate-audit-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -97,6 +98,31 @@ $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(PNR_ROOT)/$*
 	cd $(PNR_ROOT)/$* && $(call pnr_flow,$*) synth > $(PNR_ROOT)/$*/synth.log 2>&1
+
+# No clock-gate enable may depend on RAM read data in the same cycle. The input cone of every
+# ICG enable, cut at flop outputs, must reach no macro and no rdata of a RAM wrapper.
+GATE_AUDIT_ROOT := $(HRL_ROOT)/build/gate_audit
+LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+gate-audit: $(addprefix gate-audit-,$(BUILDS))
+
+$(addprefix gate-audit-,$(BUILDS)): gate-audit-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_AUDIT_ROOT)
+	cd $(HRL_ROOT) && TMPDIR=/tmp yosys -q -l $(GATE_AUDIT_ROOT)/$*.log -p " \
+	  read_liberty -lib $(wildcard $(LIBERTY_DIR)/fakeram7_*.lib) \
+	    $(LIBERTY_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib; \
+	  read_slang -D SYNTHESIS -f rtl/hrl_$(call lower,$*).f --top hrl_top; \
+	  hierarchy -check -top hrl_top; \
+	  proc; \
+	  flatten; \
+	  opt_clean; \
+	  select -assert-min 1 t:ICGx1_ASAP7_75t_R; \
+	  select -set cone t:ICGx1_ASAP7_75t_R %ci1:+ICGx1_ASAP7_75t_R[ENA] \
+	    %ci*:-\$$dff[Q]:-\$$adff[Q]:-\$$dffe[Q]:-\$$adffe[Q]:-\$$sdff[Q]:-\$$sdffe[Q]:-\$$aldff[Q]:-\$$dffsr[Q]; \
+	  select -assert-none @cone t:fakeram7_* %i; \
+	  select -assert-none @cone w:*.rdata %i"
+	@echo "gate-audit $*: no clock-gate enable depends on RAM read data"
 
 clean:
 	rm -rf $(SYN_ROOT)/F $(SYN_ROOT)/S $(PNR_ROOT)

@@ -47,8 +47,10 @@ status use APB4. The target clock is 480 MHz on ASAP7. This is release 1.0
   whole frame while its context is still walked, the ID stack and record
   rings are shared by consecutive frames, and the F payload is a ring of 12
   segments of 2,048 words.
-- Every memory macro row is clocked only in a cycle in which it is accessed,
-  so an idle context, payload segment or ring part sees no clock edge.
+- Every memory macro row sits behind a clock gate whose enable comes from
+  flops. A frame context's RAMs and a payload segment are clocked while they
+  hold a frame, the ring RAMs only when accessed, so an idle context, a free
+  payload segment or an unused ring part sees no clock edge.
 - APB4 registers: identification, control, status, counters and drain
   measurement. The C header is `sw/hrl_tce_regs.h`.
 
@@ -104,10 +106,10 @@ measured it.
 | drain of a frame of n hits, every topology | 5n + 1 cycles | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| enabled-flop fraction at 10% input load | 4.42% (F), 3.64% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 10.39% (F), 8.60% (S) | for comparison | `make test` (power_full) |
+| enabled-flop fraction at 10% input load | 4.41% (F), 3.63% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 10.37% (F), 8.59% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
-| macro rows clocked per cycle | 0.93 of 66 (F), 0.45 of 36 (S) at 10% load; 7.92 (F), 4.09 (S) at full load | no edge to a RAM that no frame holds (bound assertions) | `make test` (power_low, power_full) |
+| macro rows clocked per cycle | 14.38 of 66 (F), 11.02 of 36 (S) at 10% load; 26.16 (F), 19.23 (S) at full load | no edge to a RAM that no frame holds (bound assertions) | `make test` (power_low, power_full) |
 | line and branch coverage, both builds | 100.0% of 331 line points, 99.8% of 556 branch points (F and S merged), every cover point hit | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
@@ -149,14 +151,16 @@ the same cases measured 38% to 92% of their bounds for n of 1 to 4, random
 and alternating sizes.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
-enables and clock gates themselves, over 10,171 flop bits in F and 8,624 in S.
+enables and clock gates themselves, over 10,190 flop bits in F and 8,627 in S.
 Synthesis slack is taken after synthesis with ideal clocks and without the
 reset-synchronizer paths, which are timed only once the reset tree is
-buffered. Every macro row sits behind its own clock gate, opened only in a
-cycle in which the row is read or written, so macro clock power follows the
-access rate. Most of the remaining macro power is the leakage of the fakeram
-Liberty model, which does not depend on load. Before the gates, the same target
-gave 82.9 mW at 10% load and 84.1 mW at full load in F.
+buffered. Every macro row sits behind its own clock gate. The synthesis, power
+and layout figures were measured while each gate was opened only in a cycle in
+which its row was read or written (0.93 and 0.45 macro rows clocked per cycle
+at 10% load, 7.92 and 4.09 at full load). Most of the macro power was then
+the leakage of the fakeram Liberty model, which does not depend on load.
+Before the gates, the same target gave 82.9 mW at 10% load and 84.1 mW at full
+load in F.
 
 The layout is made at 256 hits a frame (the define `HRL_LAYOUT`, make variable
 `HRL_SIZE=layout`) with all 256 channels and 64 bins, from the same config and
@@ -187,9 +191,13 @@ the project's own model of the fakeram macro.
   runs from a cell-bank read-data flop through the walk's neighbour choice to
   the enable of the clock gate in front of the next bank's macro, which must
   arrive before the clock reaches the gate, earlier than the macro's own
-  clock. Opening each context's bank gates for the whole walk instead of per
-  access, or registering the next bank request, would remove it. Neither is
-  done.
+  clock. The bank gates of a context are now opened by a flop for as long as
+  the context holds a frame, which removes that path, but neither build has
+  been synthesized or laid out again since.
+- The synthesis, power and layout figures above predate the frame-context and
+  payload gates that are opened for a whole frame. Macro clock power rises
+  with them, because a held context's banks and a held payload segment see an
+  edge in every cycle, and has not been measured with `make power`.
 - At 256 hits a frame F is 52,063 cells after synthesis and S 42,232, so the
   reduced size does not bring either build under 40,000 cells. Layout unit by
   unit was not tried.
@@ -215,9 +223,6 @@ the project's own model of the fakeram macro.
 - The arrays are built from fakeram7_2048x39 macros only, so many macro bits
   are unused (cell banks use 11 of 39 bits) and the macros take 96% of the
   area in F and 94% in S.
-- The 16 cell-bank macros are clocked in every cycle while reset is held,
-  because INIT writes cell 0 from reset on. It is harmless, but costs macro
-  power during a long reset.
 - The emit accumulators (moment sums and cluster charge) have no reset. A
   gate-level run from X on an earlier netlist showed an unknown centroid bit
   from X pessimism in Icarus; the current netlists pass.
