@@ -396,9 +396,9 @@ macro pins. RAMs of 4,096 bits or less are flops and have no gate.
 The cell banks, the hit table and, in F, the pointer table of a frame context
 share one gate enable, ctl_store_gate_en, a flop per context in ``hrl_ctl``
 that is loaded from the context's next state. It is high in every cycle in
-which the context is not free: from the grant cycle, in which ingest reads the
-frame's first cell, through fill, scrub, settle, the prefetch of the entry row
-and the walk, to the release. It is also high during INIT. The macros of a
+which the context is not free, from the grant cycle, in which ingest reads
+the frame's first cell, through fill, scrub, settle, the prefetch of the entry
+row and the walk, to the release. It is also high during INIT. The macros of a
 held context are clocked in every cycle, and the choice of access, which in
 the walk depends on the previous bank read, stays on en. Each payload segment
 (F) has a gate flop of its own in parse. It is set in the cycle before the
@@ -423,7 +423,9 @@ Clock gates
 Every ``hrl_clkgate`` of the block is listed below with the source of its
 enable. "Flops only" means that the enable and, where GATE_BY_ADDR is 1, the
 address row bits are logic of the named flops, with no RAM output in the
-same cycle.
+same cycle. ``make -C syn gate-audit`` checks the rule on the elaborated
+design of each build. It fails if the input cone of any gate enable, cut at
+flop outputs, reaches a macro or the rdata of a RAM wrapper.
 
 .. list-table::
    :header-rows: 1

@@ -197,11 +197,11 @@ on every bank, the walk slot (five cycles, at most seven cell accesses, no
 bank access for a collision hit, release 5n cycles after take, zero gap
 between walks), the encoder latency, the clock gates and the flop enables of
 idle contexts, and the sequencing of contexts, emission rings and payload
-segments. Every access to a cell bank, hit table, pointer table or payload
-segment must fall in a cycle in which that RAM's gate enable is high, and no
-macro row may see a clock edge while reset is held or while no frame owns
-it. Their cover properties form the cover points of the test plan, and
-``make coverage`` fails if any is never hit.
+segments. Their cover properties form the cover points of the test plan, and
+``make coverage`` fails if any is never hit. Every access to a cell bank, hit
+table, pointer table or payload segment must fall in a cycle in which that
+RAM's gate enable is high, and no macro row may see a clock edge while reset
+is held or while no frame owns it.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
 whose clock gate is open, and the cell-bank accesses of fill and walk. It
