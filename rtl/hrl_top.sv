@@ -69,6 +69,7 @@ module hrl_top
   logic ingest_hitbuf_word_en;
   payload_addr_t ingest_hitbuf_word_addr;
   logic [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata;
+  logic [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en;
   logic [NUM_CTX-1:0] ingest_pend_set_en;
   logic [HIT_W-1:0] ingest_pend_set_hit;
   cell_t store_cell_rdata[NUM_CTX][NUM_BANKS];
@@ -97,6 +98,7 @@ module hrl_top
   logic store_ctl_scrub_done;
   logic [NUM_CTX-1:0] ctl_pend_clear_all;
   logic [NUM_CTX-1:0] ctl_pend_gate_en;
+  logic [NUM_CTX-1:0] ctl_store_gate_en;
 
   // ctl, walk and emit
   logic ctl_walk_frame_valid;
@@ -164,6 +166,7 @@ module hrl_top
       .ingest_hitbuf_word_en      (ingest_hitbuf_word_en),
       .ingest_hitbuf_word_addr    (ingest_hitbuf_word_addr),
       .ingest_hitbuf_word_wdata   (ingest_hitbuf_word_wdata),
+      .ingest_hitbuf_gate_en      (ingest_hitbuf_gate_en),
       .ingest_pend_set_en         (ingest_pend_set_en),
       .ingest_pend_set_hit        (ingest_pend_set_hit),
       .store_cell_rdata           (store_cell_rdata)
@@ -173,6 +176,7 @@ module hrl_top
   hrl_idstore u_idstore (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
+      .ctl_store_gate_en      (ctl_store_gate_en),
       .ingest_store_cell_en   (ingest_store_cell_en),
       .ingest_store_cell_we   (ingest_store_cell_we),
       .ingest_store_cell_ctx  (ingest_store_cell_ctx),
@@ -221,6 +225,8 @@ module hrl_top
     hrl_hitbuf u_hitbuf (
         .clk                     (clk),
         .rst_n                   (rst_sync_n),
+        .ctl_store_gate_en       (ctl_store_gate_en),
+        .ingest_hitbuf_gate_en   (ingest_hitbuf_gate_en),
         .ingest_hitbuf_ptr_en    (ingest_hitbuf_ptr_en),
         .ingest_hitbuf_ptr_ctx   (ingest_hitbuf_ptr_ctx),
         .ingest_hitbuf_ptr_addr  (ingest_hitbuf_ptr_addr),
@@ -250,6 +256,7 @@ module hrl_top
             ingest_hitbuf_word_en,
             ingest_hitbuf_word_addr,
             ingest_hitbuf_word_wdata,
+            ingest_hitbuf_gate_en,
             emit_hitbuf_word_en,
             emit_hitbuf_word_addr
         };
@@ -340,6 +347,7 @@ module hrl_top
       .store_ctl_scrub_done       (store_ctl_scrub_done),
       .ctl_pend_clear_all         (ctl_pend_clear_all),
       .ctl_pend_gate_en           (ctl_pend_gate_en),
+      .ctl_store_gate_en          (ctl_store_gate_en),
       .ctl_walk_frame_valid       (ctl_walk_frame_valid),
       .ctl_walk_frame             (ctl_walk_frame),
       .walk_ctl_frame_take        (walk_ctl_frame_take),
