@@ -83,7 +83,8 @@ Units
        registers and counters
 
 RAMs, clock gates and the reset synchronizer sit behind ``hrl_ram_sp``,
-``hrl_clkgate`` and ``hrl_reset_sync``.
+``hrl_clkgate`` and ``hrl_reset_sync``. The commit queue of ingest and the
+frame queue of emit are both instances of ``hrl_ram_fifo``.
 
 Frame flow
 ----------
@@ -189,15 +190,12 @@ frame-end entry carries the fill summary in place of the hit fields. Parse
 pushes at most one entry per cycle, and a word that ends both a hit and its
 frame pushes the frame end one cycle after the hit.
 
-The entries are stored in two single-port RAMs of 1,024 entries, even entries
-in one and odd entries in the other, in front of a head buffer of two flop
-entries from which the commit stage takes the head with no RAM latency. A
-write has priority over a read of the same RAM. The refused read goes in the
-next cycle, when the next write is in the other RAM, so the queue sustains
-one push and one pop per cycle. An entry pushed while the RAMs hold nothing
-and no read is in flight goes straight to the head buffer. A frame end needs
-no cell access and leaves the queue in the write cycle of the frame's last
-hit when it is already at the head, one cycle before fill_done.
+The queue is an ``hrl_ram_fifo`` with two banks of 1,024 entries, even
+entries in one and odd entries in the other, so it sustains one push and one
+pop per cycle (see RAM FIFO below). An entry pushed while the RAMs hold
+nothing and no read is in flight goes straight to the head buffer. A frame
+end needs no cell access and leaves the queue in the write cycle of the
+frame's last hit when it is already at the head, one cycle before fill_done.
 
 After reset, INIT clears all 16 banks in parallel over 2,048 cycles. An
 aborted frame is scrubbed by replaying its hit table rows and clearing each
@@ -286,23 +284,88 @@ order without knowing frame boundaries.
 
 Only the frame being walked keeps its descriptor in flops. At the end of its
 walk its summary (the frame record fields, the hit count, the payload segment
-count and the cluster count) enters the frame queue, a FIFO of
-EMIT_FRAMES = 4,096 entries in a RAM behind two head flops. A summary reaches
-the head two cycles after the walk ends when the queue is empty. The walk
-side counts the headers and records written and the end of the written ID
-stack over all frames. A header or record that appears while the emitter's
-frame is still being walked belongs to that frame. Once the walk has ended,
-the summary at the head of the queue gives the frame's cluster count, and the
-emitter pops it with the frame record. The frame record, hit count and
-segment count travel with the frame's last item to the output, and the frame
-done pulse carries the counts back to ctl. 4,096 queued frames give the
-output at least 8,192 beats of work, more than the longest walk of 5,121
-cycles, so a full frame queue never idles the output.
+count and the cluster count) enters the frame queue, an ``hrl_ram_fifo`` of
+EMIT_FRAMES = 4,096 entries in one bank, in which a write has priority over a
+read. A summary reaches the head two cycles after the walk ends when the queue
+is empty. The walk side counts the headers and records written and the end of
+the written ID stack over all frames. A header or record that appears while
+the emitter's frame is still being walked belongs to that frame. Once the
+walk has ended, the summary at the head of the queue gives the frame's
+cluster count, and the emitter pops it with the frame record. The frame
+record, hit count and segment count travel with the frame's last item to the
+output, and the frame done pulse carries the counts back to ctl. 4,096 queued
+frames give the output at least 8,192 beats of work, more than the longest
+walk of 5,121 cycles, so a full frame queue never idles the output.
 
 The walk writes the ring RAM that the emitter may be reading. The single-port
 RAMs give the write priority and the emitter repeats its read in the next
 cycle. The walk writes at most two ID entries and one record per five cycles,
 and the emitter reads ahead through small FIFOs, so the output loses no beat.
+
+RAM FIFO
+--------
+
+``hrl_ram_fifo`` keeps its entries in ``hrl_ram_sp`` banks behind a head
+buffer of two flop entries, so the user takes the head with no RAM latency.
+Entry k is stored in bank k mod NUM_BANKS. An entry pushed while
+the banks hold nothing and the head buffer has room goes straight to the head
+buffer. Every other entry is written to its bank. A read is issued when the
+banks hold an entry, the head buffer will have room for the word and no write
+uses the same bank, and the word reaches the head buffer in the next cycle.
+A write always has priority over a read of its bank. With one bank the read
+waits for a cycle without a write, and with two banks the refused read goes
+in the next cycle, when the next write is in the other bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - commit queue
+     - frame queue
+     - meaning
+   * - item_t
+     - 71 bits (F), 52 bits (S)
+     - frame_summary_t
+     - entry type
+   * - DEPTH
+     - 2,048
+     - 4,096
+     - entries held in the banks, a power of two
+   * - NUM_BANKS
+     - 2
+     - 1
+     - single-port RAM banks, a power of two
+   * - BYPASS_BEHIND_READ
+     - 0
+     - 1
+     - a pushed entry may pass the banks while a word is in flight, and then
+       lands behind that word
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - function
+   * - push, push_data
+     - in
+     - push an entry, never when count equals DEPTH
+   * - pop
+     - in
+     - take the head entry, only while head_valid is set
+   * - head_valid, head_data
+     - out
+     - the oldest entry, from a flop
+   * - count
+     - out
+     - entries held, counted from push and pop
+
+The commit queue clears BYPASS_BEHIND_READ. The rate figures and
+COMMIT_WALK_CYCLES are measured with that setting, and setting it can change
+the commit timing. The clock-gate enable of each bank follows the push and
+pop decision, so both users drive push and pop from flops, never from RAM
+read data. The fill count is a register of its own and is used only by the
+commit queue, so synthesis removes it from the frame queue.
 
 Budgets
 -------

@@ -192,13 +192,14 @@ Checkers
 
 Checker modules are bound into the top and into each unit
 (``dv/checkers``). They hold concurrent assertions on both AXI4-Stream
-handshakes, APB4, the commit queue and the emitter FIFOs, source exclusivity
-on every bank, the walk slot (five cycles, at most seven cell accesses, no
-bank access for a collision hit, release 5n cycles after take, zero gap
-between walks), the encoder latency, the clock gates and the flop enables of
-idle contexts, and the sequencing of contexts, emission rings and payload
-segments. Their cover properties form the cover points of the test plan, and
-``make coverage`` fails if any is never hit.
+handshakes, APB4, every ``hrl_ram_fifo`` (order, count, no push when full
+and no pop when empty, in ``hrl_ram_fifo_checker``), the emitter FIFOs,
+source exclusivity on every bank, the walk slot (five cycles, at most seven
+cell accesses, no bank access for a collision hit, release 5n cycles after
+take, zero gap between walks), the encoder latency, the clock gates and the
+flop enables of idle contexts, and the sequencing of contexts, emission rings
+and payload segments. Their cover properties form the cover points of the
+test plan, and ``make coverage`` fails if any is never hit.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
 whose clock gate is open, and the cell-bank accesses of fill and walk. It

@@ -43,7 +43,7 @@ hrl_emit_pkg.sv
 hrl_emit_ram.sv
 hrl_emit_fifo.sv
 hrl_emit_div_free.sv
-hrl_emit_frames.sv
+hrl_ram_fifo.sv
 hrl_emit_stack.sv
 hrl_emit_read.sv
 hrl_emit_axis.sv
@@ -56,7 +56,7 @@ hrl_emit_formal.sv
 hrl_emit_ram.sv
 ../rtl/hrl_emit_fifo.sv
 hrl_emit_div_free.sv
-../rtl/hrl_emit_frames.sv
+../rtl/hrl_ram_fifo.sv
 ../rtl/hrl_emit_stack.sv
 ../rtl/hrl_emit_read.sv
 ../rtl/hrl_emit_axis.sv

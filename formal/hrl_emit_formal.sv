@@ -742,7 +742,7 @@ module hrl_emit_formal
     hrl_emit_pkg::frame_summary_t frames_rdata;
     cluster_record_t              record_rdata;
 
-    assign frames_rdata = u_emit.u_frames.u_ram.rdata;
+    assign frames_rdata = u_emit.u_frames.g_bank[0].u_bank.rdata;
     assign record_rdata = u_emit.u_record.rdata;
 
     // frame items queued for issue, oldest first
@@ -837,10 +837,10 @@ module hrl_emit_formal
         inv_frames_count :
         assert (frames_queued <= SEQ_W'(EMIT_FRAMES)
                 && frames_queued == SEQ_W'(u_emit.u_frames.head_count)
-                + SEQ_W'(u_emit.u_frames.read_pending_s1) + SEQ_W'(body_count));
+                + SEQ_W'(u_emit.u_frames.read_s1) + SEQ_W'(body_count));
         inv_head_count :
-        assert (32'(u_emit.u_frames.head_count) + 32'(u_emit.u_frames.read_pending_s1) <= 2);
-        if (u_emit.u_frames.read_pending_s1) begin
+        assert (32'(u_emit.u_frames.head_count) + 32'(u_emit.u_frames.read_s1) <= 2);
+        if (u_emit.u_frames.read_s1) begin
           inv_read_seq :
           assert (frames_rdata.frame_seq == frames_read + SEQ_W'(u_emit.u_frames.head_count));
         end
@@ -954,7 +954,7 @@ module hrl_emit_formal
         if (rst_n) begin
           if (32'(entry) < 32'(u_emit.u_frames.head_count)) begin
             inv_head_seq :
-            assert (u_emit.u_frames.head_items[entry].frame_seq == frames_read + SEQ_W'(entry));
+            assert (u_emit.u_frames.head_entries[entry].frame_seq == frames_read + SEQ_W'(entry));
 
           end
 
@@ -965,7 +965,7 @@ module hrl_emit_formal
     for (genvar slot = 0; slot < EMIT_FRAMES; slot++) begin : g_body
       hrl_emit_pkg::frame_summary_t body_item;
 
-      assign body_item = u_emit.u_frames.u_ram.mem[slot];
+      assign body_item = u_emit.u_frames.g_bank[0].u_bank.mem[slot];
 
       always_comb begin
         if (rst_n) begin
@@ -973,7 +973,7 @@ module hrl_emit_formal
             inv_body_seq :
             assert (body_item.frame_seq
                     == frames_read + SEQ_W'(u_emit.u_frames.head_count)
-                    + SEQ_W'(u_emit.u_frames.read_pending_s1)
+                    + SEQ_W'(u_emit.u_frames.read_s1)
                     + SEQ_W'(6'(slot - 32'(u_emit.u_frames.read_index))));
           end
 
@@ -1058,8 +1058,8 @@ module hrl_emit_formal
       hrl_emit_pkg::frame_summary_t             watch_body_item;
 
       assign watch_body_offset = watch_seq - frames_read - SEQ_W'(u_emit.u_frames.head_count)
-      - SEQ_W'(u_emit.u_frames.read_pending_s1);
-      assign watch_body_item = u_emit.u_frames.u_ram.mem[
+      - SEQ_W'(u_emit.u_frames.read_s1);
+      assign watch_body_item = u_emit.u_frames.g_bank[0].u_bank.mem[
       EMIT_FRAMES_W'(u_emit.u_frames.read_index) + EMIT_FRAMES_W'(watch_body_offset)];
 
       always_comb begin
@@ -1122,7 +1122,7 @@ module hrl_emit_formal
           if (watch_queued && watch_body_offset < SEQ_W'(body_count)) begin
             inv_body_watch : assert (watch_body_item == watch_summary);
           end
-          if (u_emit.u_frames.read_pending_s1 && watch_queued
+          if (u_emit.u_frames.read_s1 && watch_queued
           && frames_read + SEQ_W'(u_emit.u_frames.head_count) == watch_seq) begin
             inv_watch_read : assert (frames_rdata == watch_summary);
           end
@@ -1164,7 +1164,7 @@ module hrl_emit_formal
         always_comb begin
           if (rst_n && 32'(entry) < 32'(u_emit.u_frames.head_count)) begin
             if (watch_queued && frames_read + SEQ_W'(entry) == watch_seq) begin
-              inv_head_watch : assert (u_emit.u_frames.head_items[entry] == watch_summary);
+              inv_head_watch : assert (u_emit.u_frames.head_entries[entry] == watch_summary);
             end
           end
         end

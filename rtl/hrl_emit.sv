@@ -44,6 +44,10 @@ module hrl_emit
   logic                                     frames_read_valid;
   frame_summary_t                           frames_read_head;
   logic                                     read_frames_pop;
+  // the fill level is read by the checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [       EMIT_FRAMES_W:0] frames_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // emitter
   /* verilator lint_off UNUSEDSIGNAL */
@@ -85,16 +89,20 @@ module hrl_emit
   );
 
   // frames whose walk has ended wait here for the emitter
-  hrl_emit_frames #(
-      .DEPTH(EMIT_FRAMES)
+  hrl_ram_fifo #(
+      .item_t(frame_summary_t),
+      .DEPTH(EMIT_FRAMES),
+      .NUM_BANKS(1),
+      .BYPASS_BEHIND_READ(1'b1)
   ) u_frames (
       .clk(clk),
       .rst_n(rst_n),
       .push(stack_frames_push),
-      .push_item(stack_frames_item),
+      .push_data(stack_frames_item),
       .pop(read_frames_pop),
       .head_valid(frames_read_valid),
-      .head(frames_read_head)
+      .head_data(frames_read_head),
+      .count(frames_count)
   );
 
   // The walk writes the ring part that the emitter may be reading, so the write goes first and

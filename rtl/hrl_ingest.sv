@@ -51,6 +51,7 @@ module hrl_ingest
 
   localparam bit HasPayload = (BUILD == BUILD_F);
   localparam int unsigned QueueCountW = $clog2(COMMIT_QUEUE_DEPTH + 1);
+  localparam int unsigned QueueBanks = 2;
   localparam int unsigned EntryW = $bits(commit_entry_t);
   localparam int unsigned PtrW = $bits(payload_ptr_t);
   localparam int unsigned QueueEntryW = HasPayload ? EntryW : EntryW - PtrW;
@@ -102,16 +103,19 @@ module hrl_ingest
     assign queue_head_entry = {queue_head_data, PtrW'(0)};
   end
 
-  hrl_ingest_queue #(
-      .WIDTH  (QueueEntryW),
-      .DEPTH  (COMMIT_QUEUE_DEPTH),
-      .COUNT_W(QueueCountW)
+  // Two banks take a push and a pop in the same cycle. The bypass waits for a RAM word in flight,
+  // which keeps the commit timing that the rate figures were measured with.
+  hrl_ram_fifo #(
+      .item_t(logic [QueueEntryW-1:0]),
+      .DEPTH(COMMIT_QUEUE_DEPTH),
+      .NUM_BANKS(QueueBanks),
+      .BYPASS_BEHIND_READ(1'b0)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_en(queue_push),
+      .push(queue_push),
       .push_data(queue_push_data),
-      .pop_en(queue_pop),
+      .pop(queue_pop),
       .head_valid(queue_head_valid),
       .head_data(queue_head_data),
       .count(queue_count)

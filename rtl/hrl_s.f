@@ -4,7 +4,7 @@ rtl/hrl_emit_pkg.sv
 rtl/hrl_ram_sp.sv
 rtl/hrl_clkgate.sv
 rtl/hrl_reset_sync.sv
-rtl/hrl_ingest_queue.sv
+rtl/hrl_ram_fifo.sv
 rtl/hrl_ingest_parse.sv
 rtl/hrl_ingest_commit.sv
 rtl/hrl_ingest.sv
@@ -16,7 +16,6 @@ rtl/hrl_walk.sv
 rtl/hrl_emit_fifo.sv
 rtl/hrl_emit_div.sv
 rtl/hrl_emit_stack.sv
-rtl/hrl_emit_frames.sv
 rtl/hrl_emit_read.sv
 rtl/hrl_emit_axis.sv
 rtl/hrl_emit.sv

@@ -40,7 +40,6 @@ module hrl_emit_checker
     input logic                                          record_read_grant,
     input logic                                          frames_push,
     input logic                                          frames_pop,
-    input logic                                          frames_head_valid,
     input logic                                          frames_ram_write,
     input logic                                          item_push,
     input logic                                          item_pop,
@@ -279,15 +278,6 @@ module hrl_emit_checker
   assert property (@(posedge clk) disable iff (!rst_n) frames_started - frames_done <= EMIT_FRAMES)
   else $error("emit: more than EMIT_FRAMES frames between walk start and end of emission");
 
-  assert property (@(posedge clk) disable iff (!rst_n) frames_queued - frames_read <= EMIT_FRAMES)
-  else $error("emit: frame queue overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) frames_pop |-> frames_head_valid)
-  else $error("emit: frame queue underflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) frames_head_valid |-> frames_queued > frames_read)
-  else $error("emit: frame queue shows a frame that was not pushed");
-
   assert property (@(posedge clk) disable iff (!rst_n) frames_push |-> frames_ended > frames_queued)
   else $error("emit: frame queued before its walk ended");
 
@@ -472,7 +462,6 @@ bind hrl_emit hrl_emit_checker #(
     .record_read_grant(record_read_grant),
     .frames_push(stack_frames_push),
     .frames_pop(read_frames_pop),
-    .frames_head_valid(frames_read_valid),
     .frames_ram_write(u_frames.ram_write),
     .item_push(u_read.item_push),
     .item_pop(u_read.item_pop),

@@ -59,7 +59,6 @@ module hrl_ingest_checker
 );
 
   localparam bit HasPayload = (BUILD == BUILD_F);
-  localparam int unsigned QueueIndexW = $clog2(COMMIT_QUEUE_DEPTH);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -104,68 +103,10 @@ module hrl_ingest_checker
   a_frame_in_only :
   assert property (!(input_fire && s_axis_tlast) |=> !ingest_ctl_frame_in);
 
-  // commit queue
-  logic [QUEUE_ENTRY_W-1:0] queue_model[COMMIT_QUEUE_DEPTH];
-  logic [QueueIndexW-1:0] model_write_index;
-  logic [QueueIndexW-1:0] model_read_index;
-  logic [QUEUE_COUNT_W-1:0] model_count;
-  logic [QUEUE_COUNT_W-1:0] queue_parts;
+  // frame end at the head of the commit queue
   logic queue_head_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      model_write_index <= '0;
-      model_read_index <= '0;
-      model_count <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_model[model_write_index] <= queue_push_data;
-        model_write_index <= (model_write_index == QueueIndexW'(COMMIT_QUEUE_DEPTH - 1)) ? '0 :
-            model_write_index + 1'b1;
-      end
-      if (queue_pop) begin
-        model_read_index <= (model_read_index == QueueIndexW'(COMMIT_QUEUE_DEPTH - 1)) ? '0 :
-            model_read_index + 1'b1;
-      end
-      model_count <= model_count + QUEUE_COUNT_W'(queue_push) - QUEUE_COUNT_W'(queue_pop);
-    end
-  end
-
-  // entries in the RAM banks, in flight from a bank and in the head buffer
-  assign queue_parts = QUEUE_COUNT_W'(u_queue.write_index - u_queue.read_index) +
-                       QUEUE_COUNT_W'(u_queue.read_s1) + QUEUE_COUNT_W'(u_queue.head_count);
   assign queue_head_end = queue_head_data[QUEUE_ENTRY_W-1];
-
-  a_queue_no_push_when_full :
-  assert property (queue_push |-> queue_count < QUEUE_COUNT_W'(COMMIT_QUEUE_DEPTH));
-
-  a_queue_no_pop_when_empty :
-  assert property (queue_pop |-> queue_head_valid && queue_count != '0);
-
-  a_queue_count :
-  assert property (queue_count == model_count);
-
-  a_queue_push_and_pop :
-  assert property (queue_push && queue_pop |=> queue_count == $past(queue_count));
-
-  a_queue_order :
-  assert property (queue_pop |-> queue_head_data == queue_model[model_read_index]);
-
-  a_queue_parts :
-  assert property (queue_count == queue_parts);
-
-  a_queue_head_room :
-  assert property (u_queue.head_count <= 2'd2 && (!u_queue.fill_valid || u_queue.head_kept < 2'd2));
-
-  a_queue_bypass_when_empty :
-  assert property (u_queue.bypass |-> u_queue.stored_empty && !u_queue.read_s1);
-
-  a_queue_bank_single_access :
-  assert property (!(u_queue.ram_read && u_queue.ram_write &&
-                     u_queue.read_bank == u_queue.write_bank));
-
-  a_queue_head_fills :
-  assert property (queue_count != '0 && !queue_head_valid |-> ##[1:3] queue_head_valid);
 
   // Parse pushes every entry of a word within five cycles of its acceptance. Ready is a flop
   // decided a cycle ahead, so the room check spans six cycles of words and one pop.

@@ -165,15 +165,14 @@ module hrl_power_checker
 
     // commit queue, two head entries in front of two RAM banks
     add(flops, loaded, $bits(u_ingest.u_queue.write_index), u_ingest.u_queue.ram_write);
-    add(flops, loaded, $bits(u_ingest.u_queue.read_index) + 1, u_ingest.u_queue.ram_read);
+    add(flops, loaded, $bits(u_ingest.u_queue.read_index), u_ingest.u_queue.ram_read);
     add(flops, loaded, 1, u_ingest.u_queue.ram_read || u_ingest.u_queue.read_s1);
     add(flops, loaded, $bits(u_ingest.u_queue.head_count),
-        u_ingest.u_queue.pop_en || u_ingest.u_queue.fill_valid);
+        u_ingest.u_queue.pop || u_ingest.u_queue.arrive);
     add(flops, loaded, $bits(u_ingest.u_queue.count),
-        u_ingest.u_queue.push_en != u_ingest.u_queue.pop_en);
-    add(flops, loaded, $bits(u_ingest.u_queue.push_data),
-        u_ingest.u_queue.head_shift || u_ingest.u_queue.fill_load[0]);
-    add(flops, loaded, $bits(u_ingest.u_queue.push_data), u_ingest.u_queue.fill_load[1]);
+        u_ingest.u_queue.push != u_ingest.u_queue.pop);
+    add(flops, loaded, $bits(u_ingest.u_queue.push_data), u_ingest.u_queue.head_load[0]);
+    add(flops, loaded, $bits(u_ingest.u_queue.push_data), u_ingest.u_queue.head_load[1]);
     add_ram(flops, loaded, $bits(u_ingest.u_queue.push_data), COMMIT_QUEUE_DEPTH / 2,
             u_ingest.u_queue.g_bank[0].u_bank.en, u_ingest.u_queue.g_bank[0].u_bank.we);
     add_ram(flops, loaded, $bits(u_ingest.u_queue.push_data), COMMIT_QUEUE_DEPTH / 2,
@@ -252,15 +251,14 @@ module hrl_power_checker
     // frame queue, two head flops in front of a RAM
     add(flops, loaded, $bits(u_emit.u_frames.write_index), u_emit.u_frames.ram_write);
     add(flops, loaded, $bits(u_emit.u_frames.read_index), u_emit.u_frames.ram_read);
-    add(flops, loaded, 1, u_emit.u_frames.ram_read || u_emit.u_frames.read_pending_s1);
+    add(flops, loaded, 1, u_emit.u_frames.ram_read || u_emit.u_frames.read_s1);
     add(flops, loaded, $bits(u_emit.u_frames.head_count),
         u_emit.u_frames.pop || u_emit.u_frames.arrive);
-    add(flops, loaded, $bits(u_emit.u_frames.head),
-        u_emit.u_frames.pop || (u_emit.u_frames.arrive && !u_emit.u_frames.head_kept[0]));
-    add(flops, loaded, $bits(u_emit.u_frames.head),
-        (u_emit.u_frames.arrive && u_emit.u_frames.head_kept[0]) || u_emit.u_frames.arrive_second);
-    add_ram(flops, loaded, $bits(u_emit.u_frames.head), EMIT_FRAMES, u_emit.u_frames.u_ram.en,
-            u_emit.u_frames.u_ram.we);
+    add(flops, loaded, $bits(u_emit.u_frames.count), u_emit.u_frames.push != u_emit.u_frames.pop);
+    add(flops, loaded, $bits(u_emit.u_frames.head_data), u_emit.u_frames.head_load[0]);
+    add(flops, loaded, $bits(u_emit.u_frames.head_data), u_emit.u_frames.head_load[1]);
+    add_ram(flops, loaded, $bits(u_emit.u_frames.head_data), EMIT_FRAMES,
+            u_emit.u_frames.g_bank[0].u_bank.en, u_emit.u_frames.g_bank[0].u_bank.we);
 
     add(flops, loaded, $bits(u_emit.u_read.u_item_fifo.write_ptr) + $bits(
         u_emit.u_read.u_item_fifo.read_ptr) + $bits(u_emit.u_read.u_item_fifo.count), 1'b1);

@@ -162,7 +162,7 @@ module hrl_power_macro_checker
 
     a_empty_queue_unclocked :
     assert property (@(posedge queue_gclk) disable iff (!rst_sync_n)
-        u_ingest.u_queue.count != '0 || u_ingest.u_queue.push_en);
+        u_ingest.u_queue.count != '0 || u_ingest.u_queue.push);
 
     a_reset_queue_unclocked :
     assert property (@(posedge queue_gclk) rst_sync_n || !reset_held);
@@ -196,7 +196,7 @@ module hrl_power_macro_checker
   for (genvar row = 0; row < FRAME_ROWS; row++) begin : g_frames
     logic frame_gclk;
 
-    assign frame_gclk = u_emit.u_frames.u_ram.g_macro.g_row[row].row_gclk;
+    assign frame_gclk = u_emit.u_frames.g_bank[0].u_bank.g_macro.g_row[row].row_gclk;
 
     a_empty_frames_unclocked :
     assert property (@(posedge frame_gclk) disable iff (!rst_sync_n) emit_frames != 0);
@@ -263,7 +263,7 @@ module hrl_power_macro_checker
       frame_edges[row] = 0;
     end
     queue_macros = columns($bits(u_ingest.u_queue.g_bank[0].u_bank.rdata));
-    frame_macros = columns($bits(u_emit.u_frames.u_ram.rdata));
+    frame_macros = columns($bits(u_emit.u_frames.g_bank[0].u_bank.rdata));
   end
 
   final begin

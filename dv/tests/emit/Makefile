@@ -6,14 +6,15 @@ SOURCES := $(ROOT)/rtl/hrl_pkg.sv \
 	$(ROOT)/rtl/hrl_clkgate.sv \
 	$(ROOT)/rtl/hrl_emit_pkg.sv \
 	$(ROOT)/rtl/hrl_ram_sp.sv \
+	$(ROOT)/rtl/hrl_ram_fifo.sv \
 	$(ROOT)/rtl/hrl_emit_fifo.sv \
 	$(ROOT)/rtl/hrl_emit_div.sv \
 	$(ROOT)/rtl/hrl_emit_stack.sv \
-	$(ROOT)/rtl/hrl_emit_frames.sv \
 	$(ROOT)/rtl/hrl_emit_read.sv \
 	$(ROOT)/rtl/hrl_emit_axis.sv \
 	$(ROOT)/rtl/hrl_emit.sv \
 	$(ROOT)/dv/checkers/hrl_emit_checker.sv \
+	$(ROOT)/dv/checkers/hrl_ram_fifo_checker.sv \
 	$(ROOT)/dv/tests/emit/hrl_emit_tb.sv
 
 # the package names a struct field abort, which Verilator renames in C++
