@@ -203,8 +203,16 @@ test plan, and ``make coverage`` fails if any is never hit.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
 whose clock gate is open, and the cell-bank accesses of fill and walk. It
-prints the average enabled-flop fraction and the accesses per hit at the end
-of each case.
+prints the average enabled-flop fraction with the number of flop bits counted,
+and the accesses per hit, at the end of each case. The width of every group
+of flops is taken with ``$bits`` of the registers themselves, by hierarchical
+reference, so a change of width in the RTL changes the count. Every declared
+register bit is counted, also those that synthesis removes as constant or
+unused. A new register must still be added to the checker with its enable,
+and the total can be compared with the flop and memory bits of a Yosys
+elaboration before optimization (``proc`` without ``opt``). The flops of
+``hrl_hitbuf`` are added by the payload checker, because the power checker is
+also built for S, whose file list has no ``hrl_hitbuf``.
 
 Formal proof of the walk
 ------------------------

@@ -84,6 +84,52 @@ module hrl_power_payload_checker
     end
   end
 
+  // Flop bits of hrl_hitbuf, added to the count of the power checker, which is also built for S
+  // and so cannot name hrl_hitbuf. The RAM read flags load every cycle, the row select and the
+  // held read data are counted at the read.
+  logic [PAYLOAD_SEGMENTS-1:0] segment_read;
+  logic [NUM_CTX-1:0] pointer_read;
+
+  for (genvar segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin : g_segment_read
+    assign segment_read[segment] = g_hitbuf.u_hitbuf.g_segment[segment].u_segment.en
+        && !g_hitbuf.u_hitbuf.g_segment[segment].u_segment.we;
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_pointer_read
+    assign pointer_read[ctx] = g_hitbuf.u_hitbuf.g_ctx[ctx].u_ptr_table.en
+        && !g_hitbuf.u_hitbuf.g_ctx[ctx].u_ptr_table.we;
+  end
+
+  always @(negedge clk) begin
+    int unsigned segment_flag_bits;
+    int unsigned segment_read_bits;
+    int unsigned pointer_flag_bits;
+    int unsigned pointer_read_bits;
+    int unsigned flops;
+    int unsigned loaded;
+    segment_flag_bits = $bits(g_hitbuf.u_hitbuf.g_segment[0].u_segment.g_macro.read_s1);
+    segment_read_bits = $bits(g_hitbuf.u_hitbuf.g_segment[0].u_segment.g_macro.row_sel_s1) +
+        $bits(g_hitbuf.u_hitbuf.g_segment[0].u_segment.g_macro.rdata_hold_s1);
+    pointer_flag_bits = $bits(g_hitbuf.u_hitbuf.g_ctx[0].u_ptr_table.g_macro.read_s1);
+    pointer_read_bits = $bits(g_hitbuf.u_hitbuf.g_ctx[0].u_ptr_table.g_macro.row_sel_s1) +
+        $bits(g_hitbuf.u_hitbuf.g_ctx[0].u_ptr_table.g_macro.rdata_hold_s1);
+    if (rst_sync_n) begin
+      flops = $bits(g_hitbuf.u_hitbuf.emit_segment_s1) + $bits(g_hitbuf.u_hitbuf.walk_ctx_s1) +
+          PAYLOAD_SEGMENTS * (segment_flag_bits + segment_read_bits) +
+          NUM_CTX * (pointer_flag_bits + pointer_read_bits);
+      loaded = PAYLOAD_SEGMENTS * segment_flag_bits + NUM_CTX * pointer_flag_bits + $countones(
+          segment_read) * segment_read_bits + $countones(pointer_read) * pointer_read_bits;
+      if (g_hitbuf.u_hitbuf.emit_hitbuf_word_en) begin
+        loaded += $bits(g_hitbuf.u_hitbuf.emit_segment_s1);
+      end
+      if (g_hitbuf.u_hitbuf.walk_store_row_en) begin
+        loaded += $bits(g_hitbuf.u_hitbuf.walk_ctx_s1);
+      end
+      u_power_checker.hitbuf_bits = flops;
+      u_power_checker.hitbuf_loaded_sum += longint'(loaded);
+    end
+  end
+
   initial begin
     for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
       segment_edges[segment] = 0;

@@ -104,8 +104,8 @@ measured it.
 | drain of a frame of n hits, every topology | 5n + 1 cycles | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| enabled-flop fraction at 10% input load | 4.42% (F), 3.64% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 10.39% (F), 8.60% (S) | for comparison | `make test` (power_full) |
+| enabled-flop fraction at 10% input load | 4.29% (F), 3.49% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 10.13% (F), 8.50% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
 | macro rows clocked per cycle | 0.93 of 66 (F), 0.45 of 36 (S) at 10% load; 7.92 (F), 4.09 (S) at full load | no edge to a RAM that no frame holds (bound assertions) | `make test` (power_low, power_full) |
 | line and branch coverage, both builds | 100.0% of 331 line points, 99.8% of 556 branch points (F and S merged), every cover point hit | 90% | `make coverage` |
@@ -149,7 +149,11 @@ the same cases measured 38% to 92% of their bounds for n of 1 to 4, random
 and alternating sizes.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
-enables and clock gates themselves, over 10,171 flop bits in F and 8,624 in S.
+enables and clock gates themselves, over every register bit that the RTL
+declares: 10,254 in F and 8,777 in S. A Yosys synthesis at full size
+(`synth -flatten`, then `stat`) keeps 9,881 and 8,174 flops of them. The others
+are constant or unused in their build, for example the committed field of the
+parse summaries or, in S, the payload pointers of the parse pipeline.
 Synthesis slack is taken after synthesis with ideal clocks and without the
 reset-synchronizer paths, which are timed only once the reset tree is
 buffered. Every macro row sits behind its own clock gate, opened only in a
@@ -224,9 +228,11 @@ the project's own model of the fakeram macro.
 - s_axis_tready falls up to four entries before the commit queue is full,
   because the ready flop reserves room for two words of two entries each and
   ignores a pop in the same cycle. No rate case is affected.
-- The power checker counts about 100 emit flop bits more than synthesis keeps
-  (10,171 against about 10,045 in F after optimization), so the enabled-flop
-  fraction it prints is low by about 1% of its value.
+- The power checker counts every declared register bit, 373 more than
+  synthesis keeps in F and 603 more in S, so the enabled-flop fraction it
+  prints is low by about 4% (F) and 7% (S) of its value. The widths follow the
+  declarations, but a register added to the RTL must still be added to the
+  checker with its enable.
 - STATUS.EMIT_BUSY and STATUS.PAYLOAD_BUSY are compared with the model only at
   idle. Under traffic only the bits that the specification fixes at zero are
   checked.
