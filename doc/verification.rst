@@ -192,21 +192,30 @@ Checkers
 
 Checker modules are bound into the top and into each unit
 (``dv/checkers``). They hold concurrent assertions on both AXI4-Stream
-handshakes, APB4, the commit queue and the emitter FIFOs, source exclusivity
-on every bank, the walk slot (five cycles, at most seven cell accesses, no
-bank access for a collision hit, release 5n cycles after take, zero gap
-between walks), the encoder latency, the clock gates and the flop enables of
-idle contexts, and the sequencing of contexts, emission rings and payload
-segments. Their cover properties form the cover points of the test plan, and
-``make coverage`` fails if any is never hit. Every access to a cell bank, hit
-table, pointer table or payload segment must fall in a cycle in which that
-RAM's gate enable is high, and no macro row may see a clock edge while reset
-is held or while no frame owns it.
+handshakes, APB4, every ``hrl_ram_fifo`` (order, count, no push when full
+and no pop when empty, in ``hrl_ram_fifo_checker``), the emitter FIFOs,
+source exclusivity on every bank, the walk slot (five cycles, at most seven
+cell accesses, no bank access for a collision hit, release 5n cycles after
+take, zero gap between walks), the encoder latency, the clock gates and the
+flop enables of idle contexts, and the sequencing of contexts, emission rings
+and payload segments. Their cover properties form the cover points of the
+test plan, and ``make coverage`` fails if any is never hit. Every access to a
+cell bank, hit table, pointer table or payload segment must fall in a cycle in
+which that RAM's gate enable is high, and no macro row may see a clock edge
+while reset is held or while no frame owns it.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
 whose clock gate is open, and the cell-bank accesses of fill and walk. It
-prints the average enabled-flop fraction and the accesses per hit at the end
-of each case.
+prints the average enabled-flop fraction with the number of flop bits counted,
+and the accesses per hit, at the end of each case. The width of every group
+of flops is taken with ``$bits`` of the registers themselves, by hierarchical
+reference, so a change of width in the RTL changes the count. Every declared
+register bit is counted, also those that synthesis removes as constant or
+unused. A new register must still be added to the checker with its enable,
+and the total can be compared with the flop and memory bits of a Yosys
+elaboration before optimization (``proc`` without ``opt``). The flops of
+``hrl_hitbuf`` are added by the payload checker, because the power checker is
+also built for S, whose file list has no ``hrl_hitbuf``.
 
 Formal proof of the walk
 ------------------------
