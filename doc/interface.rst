@@ -643,15 +643,14 @@ STATUS bits:
        end of its walk)
    * - 3
      - EMIT_BUSY
-     - the emission rings hold a frame (from the start of a walk to the end
-       of the last emission)
+     - a frame is between the start of its walk and the end of its output
+       frame (see Busy bits)
    * - 4
      - reserved
      - reads zero
    * - 5
      - PAYLOAD_BUSY
-     - a payload segment holds a frame (F, from the frame's first stored word
-       to the end of its emission). Zero in S
+     - F: a payload segment holds words of a frame (see Busy bits). Zero in S
    * - 6, 7
      - reserved
      - read zero
@@ -661,6 +660,59 @@ STATUS bits:
    * - 9
      - SCRUB_ACTIVE
      - a frame context is being scrubbed
+
+Busy bits
+^^^^^^^^^
+
+EMIT_BUSY and PAYLOAD_BUSY are defined by the cycles of events at the stream
+ports. A STATUS read returns the bits of the cycle of its access phase, so a
+read whose access phase is cycle t shows the value given here for t. For input
+frame k and its output frame k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - H(k)
+     - the first hit header of frame k that passes rows 1 to 5 of the format
+       table is accepted. This is the first word of the frame written to the
+       payload, and a hit later cut short by tlast counts. A frame without
+       such a header has no H(k)
+   * - T(k)
+     - the word of frame k with s_axis_tlast is accepted
+   * - F(k)
+     - m_axis_tvalid is high for the first time with a beat of output frame k
+   * - L(k)
+     - the beat of output frame k with m_axis_tlast is taken
+
+PAYLOAD_BUSY is 1 in cycle t exactly when H(k) + 2 <= t <= L(k) + 1 for some
+frame k that has an H(k). It rises two cycles after the first stored word of a
+frame is accepted and falls two cycles after the last beat of the last frame
+that holds a segment is taken. In S it is always 0.
+
+EMIT_BUSY is 1 from the cycle after the walk of a frame starts up to and
+including cycle L(k) + 1 of that frame. The walk start is not visible at the
+ports. It comes 11 cycles after T(k) at the earliest and always before F(k),
+and it comes later when the frame waits for the walk, its frame context, its
+scrub or room in the emission rings. EMIT_BUSY is therefore given by two
+rules, and in a cycle that neither rule covers it can read 0 or 1:
+
+* EMIT_BUSY is 1 in cycle t when F(k) <= t <= L(k) + 1 for some frame k.
+* EMIT_BUSY is 0 in cycle t when every frame k has either t < T(k) + 12 or
+  t >= L(k) + 2. A frame whose tlast has not been accepted meets the first
+  condition.
+
+An aborted frame, whether from loss of step or from overflow under the drop
+policy, is walked as a frame without hits once its context is scrubbed and
+sends its frame record, so both rules hold for it unchanged. The words it
+stored before the aborting word keep their segments up to L(k) + 1. Headers
+after the 1,024th complete hit of a frame are never stored, so they do not
+affect PAYLOAD_BUSY under either overflow policy.
+
+Both bits are cleared when rst_n is asserted and read 0 in the first cycle
+out of reset. Frames cut off by the reset are lost, so the rules apply only
+to frames whose first word is accepted after the reset.
 
 Frame flow and throughput
 -------------------------
