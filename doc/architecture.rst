@@ -290,14 +290,15 @@ count and the cluster count) enters the frame queue, a FIFO of
 EMIT_FRAMES = 4,096 entries in a RAM behind two head flops. A summary reaches
 the head two cycles after the walk ends when the queue is empty. The walk
 side counts the headers and records written and the end of the written ID
-stack over all frames. A header or record that appears while the emitter's
-frame is still being walked belongs to that frame. Once the walk has ended,
-the summary at the head of the queue gives the frame's cluster count, and the
-emitter pops it with the frame record. The frame record, hit count and
-segment count travel with the frame's last item to the output, and the frame
-done pulse carries the counts back to ctl. 4,096 queued frames give the
-output at least 8,192 beats of work, more than the longest walk of 5,121
-cycles, so a full frame queue never idles the output.
+stack over all frames. No later frame starts its walk before the summary of
+the emitter's frame is at the head of the queue (bound assertion), so every
+header or record that appears until then belongs to that frame. The summary
+then gives the frame's cluster count, and the emitter pops it with the frame
+record. The frame record, hit count and segment count travel with the frame's
+last item to the output, and the frame done pulse carries the counts back to
+ctl. 4,096 queued frames give the output at least 8,192 beats of work, more
+than the longest walk of 5,121 cycles, so a full frame queue never idles the
+output.
 
 The walk writes the ring RAM that the emitter may be reading. The single-port
 RAMs give the write priority and the emitter repeats its read in the next

@@ -294,6 +294,13 @@ module hrl_emit_checker
   assert property (@(posedge clk) disable iff (!rst_n) frames_pop |-> frames_read < frames_ended)
   else $error("emit: frame left the queue before its walk ended");
 
+  // The emitter counts every header or record written before the summary of its frame reaches the
+  // head of the frame queue as part of that frame, so no later frame may have ended or started.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !frames_head_valid && (frames_ended != frames_read)
+      |-> (frames_ended == frames_read + 1) && (frames_started == frames_ended))
+  else $error("emit: a later frame was walked before the summary of the frame being read arrived");
+
   assert property (@(posedge clk) disable iff (!rst_n)
     emit_ctl_frame_done |-> done_in_order && frames_read > frames_done)
   else $error("emit: frame done out of walk order or with the wrong hit or segment count");
@@ -425,6 +432,10 @@ module hrl_emit_checker
   frame_pass_cover :
   cover property (@(posedge clk) disable iff (!rst_n) walk_emit_frame_start && walk_emit_frame_end);
 
+  summary_wait_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    !frames_head_valid && (frames_ended != frames_read));
+
   if (BUILD == BUILD_F) begin : g_idstack_cover
     idstack_wait_cover :
     cover property (@(posedge clk) disable iff (!rst_n) read_idstack_req && !idstack_read_grant);
@@ -432,6 +443,10 @@ module hrl_emit_checker
     idstack_wrap_cover :
     cover property (@(posedge clk) disable iff (!rst_n)
       stack_idstack_we && stack_idstack_addr == STACK_RING_ADDR_W'(STACK_RING_DEPTH - 1));
+
+    header_before_summary_cover :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      idstack_read && !frames_head_valid && (frames_ended != frames_read));
   end
 
 endmodule
