@@ -279,10 +279,10 @@ hit's words may run on into the next payload segment, and the emitter
 follows them there.
 
 The walk side also accumulates each cluster (count, charge, peak, extents,
-sum(q*c), sum(q*b), flags) and feeds a pipelined restoring divider, one
-quotient bit per stage, for both centroids. Records go to the record ring in
-cluster order over all frames, and the emitter prefetches them in the same
-order without knowing frame boundaries.
+sum(q*c), sum(q*b), flags) and divides both moments by the charge for the
+centroids. Records go to the record ring in cluster order over all frames,
+and the emitter prefetches them in the same order without knowing frame
+boundaries.
 
 Only the frame being walked keeps its descriptor in flops. At the end of its
 walk its summary (the frame record fields, the hit count, the payload segment
@@ -304,6 +304,59 @@ The walk writes the ring RAM that the emitter may be reading. The single-port
 RAMs give the write priority and the emitter repeats its read in the next
 cycle. The walk writes at most two ID entries and one record per five cycles,
 and the emitter reads ahead through small FIFOs, so the output loses no beat.
+
+Centroid divider
+^^^^^^^^^^^^^^^^
+
+``hrl_emit_div`` is a restoring divider for both centroids at once, with the
+cluster charge as the common divisor. It produces QUOTIENT_W = 14 quotient
+bits in four stages. The first stage produces two bits and every later stage
+four, one bit per cycle on one 33-bit subtractor per lane. A stage keeps the
+divisor, the two remainders and the two partial quotients of one division in
+its own register while it works and writes them into the next stage with its
+last bit. The first bit is taken from the divider input directly, so a
+division still takes 14 cycles from in_valid to out_valid, as in the pipeline
+of one stage per bit that it replaces. A stage is busy for four cycles, so
+operands may enter at most once every DIV_ISSUE_CYCLES = 4 cycles.
+
+Cluster ends arrive at least five cycles apart. Each hit takes one walk slot
+of five cycles and gives at most one hit event, collision singletons
+included. The divider input is the hit event of a cluster's last hit delayed
+by three flops, and a frame without hits, aborted ones included, gives none.
+A bound assertion in the emit checker checks the four-cycle spacing at the
+divider input. The side FIFO of four entries that holds the other record
+fields keeps its depth, because at most four divisions of 14 cycles are in
+flight at that spacing. The step flops and out_valid are reset. The stage
+and quotient registers are not, and each is loaded by a step before any
+step or the record assembly reads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - one bit per stage
+     - four bits per stage
+   * - latency, in_valid to out_valid
+     - 14 cycles
+     - 14 cycles
+   * - issue interval
+     - 1 cycle
+     - 4 cycles
+   * - subtractors
+     - 28
+     - 8
+   * - flops
+     - 1,654
+     - 538
+   * - cells
+     - 11,653
+     - 3,964
+   * - area
+     - 1,343 um2
+     - 456 um2
+
+The figures are from Yosys synthesis of ``hrl_emit_div`` alone at full size,
+mapped with dfflibmap and abc to the ASAP7 RVT libraries of the slow corner.
 
 Budgets
 -------

@@ -27,6 +27,10 @@ package hrl_emit_pkg;
   localparam int unsigned DIVIDEND_W = hrl_pkg::MOMENT_W + hrl_pkg::CENTROID_FRAC_W;
   localparam int unsigned RECORD_W = $bits(hrl_pkg::cluster_record_t);
 
+  // centroid divider issue interval and latency
+  localparam int unsigned DIV_ISSUE_CYCLES = 4;
+  localparam int unsigned DIV_LATENCY = QUOTIENT_W;
+
   // id stack entries
   typedef struct packed {
     logic                  last;

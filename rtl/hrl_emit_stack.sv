@@ -424,6 +424,10 @@ module hrl_emit_stack
   );
 
   // record fields wait here while their centroids are divided
+  if (SIDE_FIFO_DEPTH * DIV_ISSUE_CYCLES < DIV_LATENCY) begin : g_side_depth_check
+    $error("side fifo shallower than the divisions in flight");
+  end
+
   hrl_emit_fifo #(
       .item_t(cluster_side_t),
       .DEPTH (SIDE_FIFO_DEPTH)

@@ -370,19 +370,20 @@ module hrl_emit_checker
   else $error("emit: output skid underflow");
 
   // divider, against exact division of the operands it was given
-  logic [QUOTIENT_W-1:0]                      div_expect_valid;
-  logic [QUOTIENT_W-1:0][1:0][DIVIDEND_W-1:0] div_expect;
+  logic [DIV_LATENCY-1:0]                      div_expect_valid;
+  logic [DIV_LATENCY-1:0][1:0][DIVIDEND_W-1:0] div_expect;
+  logic [      GAP_W-1:0]                      div_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       div_expect_valid <= '0;
     end else begin
-      div_expect_valid <= {div_expect_valid[QUOTIENT_W-2:0], div_in_valid};
+      div_expect_valid <= {div_expect_valid[DIV_LATENCY-2:0], div_in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int stage = QUOTIENT_W - 1; stage > 0; stage--) begin
+    for (int stage = DIV_LATENCY - 1; stage > 0; stage--) begin
       div_expect[stage] <= div_expect[stage-1];
     end
     for (int lane = 0; lane < 2; lane++) begin
@@ -398,13 +399,28 @@ module hrl_emit_checker
     else $error("emit: divider operands out of range");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      div_out_valid |-> DIVIDEND_W'(div_out_quotient[lane]) == div_expect[QUOTIENT_W-1][lane])
+      div_out_valid |-> DIVIDEND_W'(div_out_quotient[lane]) == div_expect[DIV_LATENCY-1][lane])
     else $error("emit: divider quotient wrong");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    div_out_valid == div_expect_valid[QUOTIENT_W-1])
+    div_out_valid == div_expect_valid[DIV_LATENCY-1])
   else $error("emit: divider latency wrong");
+
+  // a divider stage holds one division for DIV_ISSUE_CYCLES cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_gap <= '1;
+    end else if (div_in_valid) begin
+      div_gap <= '0;
+    end else if (div_gap != '1) begin
+      div_gap <= div_gap + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    div_in_valid |-> div_gap >= GAP_W'(DIV_ISSUE_CYCLES - 1))
+  else $error("emit: divider operands closer than %0d cycles", DIV_ISSUE_CYCLES);
 
   // coverage
   record_wait_cover :

@@ -237,12 +237,13 @@ module hrl_power_checker
     add(flops, loaded, $bits(u_emit.u_stack.record_data_s4), u_emit.u_stack.div_valid);
     add(flops, loaded, $bits(u_emit.u_stack.records_written), u_emit.u_stack.record_write_s4);
 
-    add(flops, loaded, $bits(u_emit.u_stack.u_div.valid_s), 1'b1);
-    for (int unsigned stage = 0; stage < $bits(u_emit.u_stack.u_div.valid_s); stage++) begin
-      add(flops, loaded, ($bits(u_emit.u_stack.u_div.divisor_s) + $bits(
-          u_emit.u_stack.u_div.remainder_s) + $bits(u_emit.u_stack.u_div.bits_s)) / $bits(
-          u_emit.u_stack.u_div.valid_s), u_emit.u_stack.u_div.valid_in[stage]);
+    add(flops, loaded, $bits(u_emit.u_stack.u_div.step_valid_s) + 1, 1'b1);
+    for (int unsigned stage = 0; stage < $size(u_emit.u_stack.u_div.stage_s); stage++) begin
+      add(flops, loaded, $bits(u_emit.u_stack.u_div.stage_s[0]),
+          u_emit.u_stack.u_div.stage_load[stage]);
     end
+    add(flops, loaded, $bits(u_emit.u_stack.u_div.out_quotient),
+        u_emit.u_stack.u_div.stage_done[$size(u_emit.u_stack.u_div.stage_s)-1]);
 
     add(flops, loaded, $bits(u_emit.u_stack.u_side_fifo.write_ptr) + $bits(
         u_emit.u_stack.u_side_fifo.read_ptr) + $bits(u_emit.u_stack.u_side_fifo.count), 1'b1);
