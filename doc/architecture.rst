@@ -305,6 +305,63 @@ RAMs give the write priority and the emitter repeats its read in the next
 cycle. The walk writes at most two ID entries and one record per five cycles,
 and the emitter reads ahead through small FIFOs, so the output loses no beat.
 
+Cluster accumulators
+^^^^^^^^^^^^^^^^^^^^
+
+A hit event of the walk in cycle h is registered in cycle h + 1. The low half
+of the accumulators is loaded at the end of cycle h + 1 and the high half of
+the moments at the end of h + 2. For the cluster's last hit, the divider input
+and the side FIFO push read the finished sums in cycle h + 3. The next hit
+event comes at h + 5 at the earliest, so every read follows the load it
+needs. The entry hit of a cluster loads each accumulator from its own values
+without using the old contents, and the first hit after reset is always an
+entry (bound assertion on the entry mark in the emit checker).
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - loaded
+     - read
+   * - entry_s1, end_cluster_s1, collision_s1, charge_s1, peak_s1,
+       channel_s1, bin_s1 and the two products
+     - with every hit event
+     - in the next cycle, by the accumulators
+   * - cluster_count, cluster_charge, cluster_peak, the channel and bin
+       extents, cluster_collision, cluster_frame_edge, moment_channel_lo,
+       moment_bin_lo
+     - one cycle after every hit event, from the hit alone at the entry
+     - by the next hit of the cluster and, after the last hit, by the
+       divider input and the side FIFO push
+   * - entry_s2, end_cluster_s2, the two carries and the high product halves
+     - one cycle after every hit event
+     - in the next cycle, by the high half of the moments
+   * - moment_channel_hi, moment_bin_hi
+     - two cycles after every hit event, from the hit alone at the entry
+     - by the next hit of the cluster and by the divider input
+   * - charge_zero_s3
+     - two cycles after the last hit event of a cluster
+     - in the next cycle, by the divider input and the side FIFO push
+   * - divider stage registers
+     - by the step before, for each division
+     - by the later steps of the same division
+   * - divider quotient
+     - by the last step
+     - with out_valid, by the record assembly
+   * - side FIFO entry
+     - at the cluster end
+     - at its pop, with out_valid
+   * - record_data_s4
+     - with out_valid of the divider
+     - in the next cycle, by the record ring write
+
+The accumulators (the second and fourth rows) are reset even so. Each of them
+keeps its old value in a feedback path, and synthesis can fold the entry
+select into the adder or compare that reads it. A gate-level simulation from
+X then keeps that X in the top bits of the sum for good, and every later
+record carries it. The other registers of the table take only fresh values
+and stay without reset.
+
 Centroid divider
 ^^^^^^^^^^^^^^^^
 
@@ -326,9 +383,8 @@ by three flops, and a frame without hits, aborted ones included, gives none.
 A bound assertion in the emit checker checks the four-cycle spacing at the
 divider input. The side FIFO of four entries that holds the other record
 fields keeps its depth, because at most four divisions of 14 cycles are in
-flight at that spacing. The step flops and out_valid are reset. The stage
-and quotient registers are not, and each is loaded by a step before any
-step or the record assembly reads it.
+flight at that spacing. The step flops and out_valid are reset, and the
+stage and quotient registers are not (see Cluster accumulators).
 
 .. list-table::
    :header-rows: 1

@@ -338,8 +338,23 @@ module hrl_emit_stack
     sum_bin_lo_s1 = {1'b0, entry_s1 ? '0 : moment_bin_lo} + {1'b0, product_bin_s1[MOMENT_LO_W-1:0]};
   end
 
-  always_ff @(posedge clk) begin
-    if (acc_valid_s1) begin
+  // Every accumulator is loaded from its cluster's entry hit alone, but synthesis can fold the entry
+  // select into an adder or compare that still reads the old value, and a gate-level run from X
+  // then keeps that X for good. The accumulators are reset to avoid it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cluster_count       <= '0;
+      cluster_charge      <= '0;
+      cluster_peak        <= '0;
+      cluster_channel_min <= '0;
+      cluster_channel_max <= '0;
+      cluster_bin_min     <= '0;
+      cluster_bin_max     <= '0;
+      cluster_collision   <= 1'b0;
+      cluster_frame_edge  <= 1'b0;
+      moment_channel_lo   <= '0;
+      moment_bin_lo       <= '0;
+    end else if (acc_valid_s1) begin
       cluster_count  <= entry_s1 ? HIT_COUNT_W'(1) : cluster_count + 1'b1;
       cluster_charge <= (entry_s1 ? '0 : cluster_charge) + CLUSTER_CHARGE_W'(charge_s1);
       if (entry_s1 || peak_s1 > cluster_peak) begin
@@ -361,7 +376,11 @@ module hrl_emit_stack
       cluster_frame_edge <= (!entry_s1 && cluster_frame_edge) || (bin_s1 == '0) || (bin_s1 == '1);
       moment_channel_lo <= sum_channel_lo_s1[MOMENT_LO_W-1:0];
       moment_bin_lo <= sum_bin_lo_s1[MOMENT_LO_W-1:0];
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (acc_valid_s1) begin
       entry_s2 <= entry_s1;
       end_cluster_s2 <= end_cluster_s1;
       carry_channel_s2 <= sum_channel_lo_s1[MOMENT_LO_W];
@@ -372,13 +391,19 @@ module hrl_emit_stack
   end
 
   // cluster sums, high half of the moments
-  always_ff @(posedge clk) begin
-    if (acc_valid_s2) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moment_channel_hi <= '0;
+      moment_bin_hi     <= '0;
+    end else if (acc_valid_s2) begin
       moment_channel_hi <= (entry_s2 ? '0 : moment_channel_hi) + product_channel_hi_s2
                          + MOMENT_HI_W'(carry_channel_s2);
       moment_bin_hi <= (entry_s2 ? '0 : moment_bin_hi) + product_bin_hi_s2
                      + MOMENT_HI_W'(carry_bin_s2);
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (acc_valid_s2 && end_cluster_s2) begin
       charge_zero_s3 <= (cluster_charge == '0);
     end
