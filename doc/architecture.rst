@@ -288,19 +288,129 @@ count and the cluster count) enters the frame queue, an ``hrl_ram_fifo`` of
 EMIT_FRAMES = 4,096 entries in one bank, in which a write has priority over a
 read. A summary reaches the head two cycles after the walk ends when the queue
 is empty. The walk side counts the headers and records written and the end of
-the written ID stack over all frames. A header or record that appears while
-the emitter's frame is still being walked belongs to that frame. Once the
-walk has ended, the summary at the head of the queue gives the frame's
-cluster count, and the emitter pops it with the frame record. The frame
-record, hit count and segment count travel with the frame's last item to the
-output, and the frame done pulse carries the counts back to ctl. 4,096 queued
-frames give the output at least 8,192 beats of work, more than the longest
-walk of 5,121 cycles, so a full frame queue never idles the output.
+the written ID stack over all frames. No later frame starts its walk before
+the summary of the emitter's frame is at the head of the queue (bound
+assertion), so every header or record that appears until then belongs to that
+frame. The summary then gives the frame's cluster count, and the emitter pops
+it with the frame record. The frame record, hit count and segment count travel
+with the frame's last item to the output, and the frame done pulse carries the
+counts back to ctl. 4,096 queued frames give the output at least 8,192 beats
+of work, more than the longest walk of 5,121 cycles, so a full frame queue
+never idles the output.
 
 The walk writes the ring RAM that the emitter may be reading. The single-port
 RAMs give the write priority and the emitter repeats its read in the next
 cycle. The walk writes at most two ID entries and one record per five cycles,
 and the emitter reads ahead through small FIFOs, so the output loses no beat.
+
+Cluster accumulators
+^^^^^^^^^^^^^^^^^^^^
+
+A hit event of the walk in cycle h is registered in cycle h + 1. The low half
+of the accumulators is loaded at the end of cycle h + 1 and the high half of
+the moments at the end of h + 2. For the cluster's last hit, the divider input
+and the side FIFO push read the finished sums in cycle h + 3. The next hit
+event comes at h + 5 at the earliest, so every read follows the load it
+needs. The entry hit of a cluster loads each accumulator from its own values
+without using the old contents, and the first hit after reset is always an
+entry (bound assertion on the entry mark in the emit checker).
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - loaded
+     - read
+   * - entry_s1, end_cluster_s1, collision_s1, charge_s1, peak_s1,
+       channel_s1, bin_s1 and the two products
+     - with every hit event
+     - in the next cycle, by the accumulators
+   * - cluster_count, cluster_charge, cluster_peak, the channel and bin
+       extents, cluster_collision, cluster_frame_edge, moment_channel_lo,
+       moment_bin_lo
+     - one cycle after every hit event, from the hit alone at the entry
+     - by the next hit of the cluster and, after the last hit, by the
+       divider input and the side FIFO push
+   * - entry_s2, end_cluster_s2, the two carries and the high product halves
+     - one cycle after every hit event
+     - in the next cycle, by the high half of the moments
+   * - moment_channel_hi, moment_bin_hi
+     - two cycles after every hit event, from the hit alone at the entry
+     - by the next hit of the cluster and by the divider input
+   * - charge_zero_s3
+     - two cycles after the last hit event of a cluster
+     - in the next cycle, by the divider input and the side FIFO push
+   * - divider stage registers
+     - by the step before, for each division
+     - by the later steps of the same division
+   * - divider quotient
+     - by the last step
+     - with out_valid, by the record assembly
+   * - side FIFO entry
+     - at the cluster end
+     - at its pop, with out_valid
+   * - record_data_s4
+     - with out_valid of the divider
+     - in the next cycle, by the record ring write
+
+The accumulators (the second and fourth rows) are reset even so. Each of them
+keeps its old value in a feedback path, and synthesis can fold the entry
+select into the adder or compare that reads it. A gate-level simulation from
+X then keeps that X in the top bits of the sum for good, and every later
+record carries it. The other registers of the table take only fresh values
+and stay without reset.
+
+Centroid divider
+^^^^^^^^^^^^^^^^
+
+``hrl_emit_div`` is a restoring divider for both centroids at once, with the
+cluster charge as the common divisor. It produces QUOTIENT_W = 14 quotient
+bits in four stages. The first stage produces two bits and every later stage
+four, one bit per cycle on one 33-bit subtractor per lane. A stage keeps the
+divisor, the two remainders and the two partial quotients of one division in
+its own register while it works and writes them into the next stage with its
+last bit. The first bit is taken from the divider input directly, so a
+division still takes 14 cycles from in_valid to out_valid, as in the pipeline
+of one stage per bit that it replaces. A stage is busy for four cycles, so
+operands may enter at most once every DIV_ISSUE_CYCLES = 4 cycles.
+
+Cluster ends arrive at least five cycles apart. Each hit takes one walk slot
+of five cycles and gives at most one hit event, collision singletons
+included. The divider input is the hit event of a cluster's last hit delayed
+by three flops, and a frame without hits, aborted ones included, gives none.
+A bound assertion in the emit checker checks the four-cycle spacing at the
+divider input. The side FIFO of four entries that holds the other record
+fields keeps its depth, because at most four divisions of 14 cycles are in
+flight at that spacing. The step flops and out_valid are reset, and the
+stage and quotient registers are not (see Cluster accumulators).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - one bit per stage
+     - four bits per stage
+   * - latency, in_valid to out_valid
+     - 14 cycles
+     - 14 cycles
+   * - issue interval
+     - 1 cycle
+     - 4 cycles
+   * - subtractors
+     - 28
+     - 8
+   * - flops
+     - 1,654
+     - 538
+   * - cells
+     - 11,653
+     - 3,964
+   * - area
+     - 1,343 um2
+     - 456 um2
+
+The figures are from Yosys synthesis of ``hrl_emit_div`` alone at full size,
+mapped with dfflibmap and abc to the ASAP7 RVT libraries of the slow corner.
 
 RAM FIFO
 --------

@@ -284,6 +284,13 @@ module hrl_emit_checker
   assert property (@(posedge clk) disable iff (!rst_n) frames_pop |-> frames_read < frames_ended)
   else $error("emit: frame left the queue before its walk ended");
 
+  // The emitter counts every header or record written before the summary of its frame reaches the
+  // head of the frame queue as part of that frame, so no later frame may have ended or started.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !frames_head_valid && (frames_ended != frames_read)
+      |-> (frames_ended == frames_read + 1) && (frames_started == frames_ended))
+  else $error("emit: a later frame was walked before the summary of the frame being read arrived");
+
   assert property (@(posedge clk) disable iff (!rst_n)
     emit_ctl_frame_done |-> done_in_order && frames_read > frames_done)
   else $error("emit: frame done out of walk order or with the wrong hit or segment count");
@@ -353,19 +360,20 @@ module hrl_emit_checker
   else $error("emit: output skid underflow");
 
   // divider, against exact division of the operands it was given
-  logic [QUOTIENT_W-1:0]                      div_expect_valid;
-  logic [QUOTIENT_W-1:0][1:0][DIVIDEND_W-1:0] div_expect;
+  logic [DIV_LATENCY-1:0]                      div_expect_valid;
+  logic [DIV_LATENCY-1:0][1:0][DIVIDEND_W-1:0] div_expect;
+  logic [      GAP_W-1:0]                      div_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       div_expect_valid <= '0;
     end else begin
-      div_expect_valid <= {div_expect_valid[QUOTIENT_W-2:0], div_in_valid};
+      div_expect_valid <= {div_expect_valid[DIV_LATENCY-2:0], div_in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int stage = QUOTIENT_W - 1; stage > 0; stage--) begin
+    for (int stage = DIV_LATENCY - 1; stage > 0; stage--) begin
       div_expect[stage] <= div_expect[stage-1];
     end
     for (int lane = 0; lane < 2; lane++) begin
@@ -381,13 +389,28 @@ module hrl_emit_checker
     else $error("emit: divider operands out of range");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      div_out_valid |-> DIVIDEND_W'(div_out_quotient[lane]) == div_expect[QUOTIENT_W-1][lane])
+      div_out_valid |-> DIVIDEND_W'(div_out_quotient[lane]) == div_expect[DIV_LATENCY-1][lane])
     else $error("emit: divider quotient wrong");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    div_out_valid == div_expect_valid[QUOTIENT_W-1])
+    div_out_valid == div_expect_valid[DIV_LATENCY-1])
   else $error("emit: divider latency wrong");
+
+  // a divider stage holds one division for DIV_ISSUE_CYCLES cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_gap <= '1;
+    end else if (div_in_valid) begin
+      div_gap <= '0;
+    end else if (div_gap != '1) begin
+      div_gap <= div_gap + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    div_in_valid |-> div_gap >= GAP_W'(DIV_ISSUE_CYCLES - 1))
+  else $error("emit: divider operands closer than %0d cycles", DIV_ISSUE_CYCLES);
 
   // coverage
   record_wait_cover :
@@ -415,6 +438,10 @@ module hrl_emit_checker
   frame_pass_cover :
   cover property (@(posedge clk) disable iff (!rst_n) walk_emit_frame_start && walk_emit_frame_end);
 
+  summary_wait_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    !frames_head_valid && (frames_ended != frames_read));
+
   if (BUILD == BUILD_F) begin : g_idstack_cover
     idstack_wait_cover :
     cover property (@(posedge clk) disable iff (!rst_n) read_idstack_req && !idstack_read_grant);
@@ -422,6 +449,10 @@ module hrl_emit_checker
     idstack_wrap_cover :
     cover property (@(posedge clk) disable iff (!rst_n)
       stack_idstack_we && stack_idstack_addr == STACK_RING_ADDR_W'(STACK_RING_DEPTH - 1));
+
+    header_before_summary_cover :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      idstack_read && !frames_head_valid && (frames_ended != frames_read));
   end
 
 endmodule
