@@ -5,6 +5,7 @@ HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 SYN_DIR := $(HRL_ROOT)/syn
 SYN_ROOT := $(HRL_ROOT)/build/syn
 PNR_ROOT := $(HRL_ROOT)/build/pnr
+CELLS_ROOT := $(HRL_ROOT)/build/cells
 
 BUILDS := F S
 NUM_CORES ?= 4
@@ -25,9 +26,16 @@ pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(1)).mk \
 	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout
 
+# Every module is kept, so the count is somewhat above that of the flat layout netlist. The run
+# stops at the netlist because the SDC finds the reset synchronizer only in a flat design.
+cells_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(1)).mk \
+	WORK_HOME=$(CELLS_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout \
+	SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
 .PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
 	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) \
-	$(addprefix pnr-stages-,$(BUILDS))
+	$(addprefix pnr-stages-,$(BUILDS)) pnr-cells $(addprefix pnr-cells-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -115,5 +123,18 @@ $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
 	mkdir -p $(PNR_ROOT)/$*
 	cd $(PNR_ROOT)/$* && $(call pnr_flow,$*) synth > $(PNR_ROOT)/$*/synth.log 2>&1
 
+# standard cells and macros per module at the layout size
+pnr-cells: $(addprefix pnr-cells-,$(BUILDS))
+
+$(addprefix pnr-cells-,$(BUILDS)): pnr-cells-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(CELLS_ROOT)/$*
+	mkdir -p $(CELLS_ROOT)/$*
+	cd $(CELLS_ROOT)/$* && $(call cells_flow,$*) \
+	  $(CELLS_ROOT)/$*/results/asap7/hrl_$(call lower,$*)/base/1_2_yosys.v > $(CELLS_ROOT)/$*/flow.log 2>&1
+	@printf '%-5s %-24s %9s %9s %7s\n' build module instances cells macros
+	@awk -v build=$* -f $(SYN_DIR)/hrl_cells.awk \
+	  $(CELLS_ROOT)/$*/reports/asap7/hrl_$(call lower,$*)/base/synth_stat.txt
+
 clean:
-	rm -rf $(SYN_ROOT)/F $(SYN_ROOT)/S $(PNR_ROOT)
+	rm -rf $(SYN_ROOT)/F $(SYN_ROOT)/S $(PNR_ROOT) $(CELLS_ROOT)
