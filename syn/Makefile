@@ -79,15 +79,16 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 # one table row per build and corner, every build reported before a failure is returned
 corner_libs = $$($(call pnr_flow,$(1)) -s print-$(2)_LIB_FILES | sed 's/^$(2)_LIB_FILES: //')
 
+# each build reads its own macro libraries
+pnr_report_build = rm -f $(PNR_ROOT)/$(1)/pnr_summary.txt; \
+	HRL_PNR_ROOT=$(PNR_ROOT) HRL_BUILD=$(1) \
+	  HRL_LIBS_WC="$(call corner_libs,$(1),WC)" HRL_LIBS_BC="$(call corner_libs,$(1),BC)" \
+	  $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
+	  > $(PNR_ROOT)/report_$(1).log 2>&1 || status=1;
+
 pnr-report:
 	status=0; \
-	for build in $(BUILDS); do \
-	  rm -f $(PNR_ROOT)/$$build/pnr_summary.txt; \
-	  HRL_PNR_ROOT=$(PNR_ROOT) HRL_BUILD=$$build \
-	    HRL_LIBS_WC="$(call corner_libs,F,WC)" HRL_LIBS_BC="$(call corner_libs,F,BC)" \
-	    $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
-	    > $(PNR_ROOT)/report_$$build.log 2>&1 || status=1; \
-	done; \
+	$(foreach build,$(BUILDS),$(call pnr_report_build,$(build))) \
 	HRL_HEADER=1 $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
 	  > $(PNR_ROOT)/summary.txt; \
 	for build in $(BUILDS); do \

@@ -1,10 +1,11 @@
 package require json
 
-set row_format "%-5s %-6s %-6s %5s %9s %9s %9s %9s %7s %10s %6s %7s"
+set row_format "%-5s %-6s %-6s %5s %9s %9s %9s %9s %7s %7s %10s %6s %7s"
+set cell_limit 40000
 
 if {[info exists ::env(HRL_HEADER)]} {
   puts [format $row_format build corner routed drc setup_ps hold_ps recov_ps remov_ps \
-    cells area_um2 macros flow_s]
+    synth cells area_um2 macros flow_s]
   exit 0
 }
 
@@ -30,7 +31,7 @@ proc read_text {path} {
 
 proc metric {metrics key} {
   if {![dict exists $metrics $key]} {
-    fail "no $key in the final report metrics"
+    fail "no $key in the flow metrics"
     return "-"
   }
   return [dict get $metrics $key]
@@ -111,9 +112,22 @@ set seconds [string trim [read_text $work_dir/pnr_seconds.txt]]
 set violations [route_violations $log_dir]
 set metrics_text [read_text $log_dir/6_report.json]
 set metrics [expr {$metrics_text eq "" ? {} : [json::json2dict $metrics_text]}]
-set cells [metric $metrics finish__design__instance__count__stdcell]
+set floorplan_text [read_text $log_dir/2_1_floorplan.json]
+set floorplan [expr {$floorplan_text eq "" ? {} : [json::json2dict $floorplan_text]}]
 set area [metric $metrics finish__design__instance__area]
 set macros [metric $metrics finish__design__instance__count__macros]
+
+# The flow counts tap and end cap cells as standard cells, so they are taken out. Fill cells are
+# not in the count. The buffers, inverters and clock tree added by the flow stay in.
+set synth_cells [metric $floorplan floorplan__design__instance__count__stdcell]
+set stdcells [metric $metrics finish__design__instance__count__stdcell]
+set tap_cells [metric $metrics finish__design__instance__count__class:tap_cell]
+set cells [expr {$stdcells eq "-" || $tap_cells eq "-" ? "-" : $stdcells - $tap_cells}]
+foreach count [list $synth_cells $cells] {
+  if {$count ne "-" && $count >= $cell_limit} {
+    fail "build $build has $count standard cells, the limit is $cell_limit"
+  }
+}
 
 foreach name {6_final.odb 6_final.sdc 6_final.spef} {
   if {![file readable $results_dir/$name]} {
@@ -152,7 +166,7 @@ foreach corner $corners {
   }
   lappend rows [format $row_format $build $corner $routed $violations \
     [slack_text $setup] [slack_text $hold] [slack_text $recovery] [slack_text $removal] \
-    $cells [format "%.1f" $area] $macros $seconds]
+    $synth_cells $cells [format "%.1f" $area] $macros $seconds]
 }
 
 write_summary $work_dir $rows
