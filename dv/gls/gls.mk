@@ -8,6 +8,7 @@ PYTHON ?= python3
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 gls_lower = $(shell echo $(1) | tr FS fs)
 gls_results = build/pnr/$(1)/results/asap7/hrl_$(call gls_lower,$(1))/base
+gls_rtl = $(filter %.sv,$(file < rtl/hrl_$(call gls_lower,$(1)).f))
 
 # the synthesis netlist of the layout run, or its routed netlist after make pnr
 ifeq ($(GLS_STAGE),synth)
@@ -31,6 +32,8 @@ gls-F gls-S: gls-%:
 	done
 	if [ "$(GLS_STAGE)" = synth ]; then $(MAKE) -C syn pnr-synth-$*; fi
 	@test -s $(call gls_netlist,$*) || { echo "no netlist $(call gls_netlist,$*), run make pnr"; exit 1; }
+	@stale=$$(find $(call gls_rtl,$*) -newer $(call gls_netlist,$*) | head -n 1); \
+	  test -z "$$stale" || { echo "$(call gls_netlist,$*) is older than $$stale, run make pnr"; exit 1; }
 	rm -rf $(GLS_ROOT)/$*
 	mkdir -p $(GLS_ROOT)/$*
 	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(GLS_ROOT)/$*/cases $(GLS_CASE)
