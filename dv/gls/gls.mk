@@ -9,6 +9,7 @@ GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_MACRO_MODELS := $(addprefix dv/gls/,fakeram7_2048x39.v fakeram7_128x64.v fakeram7_256x32.v)
 gls_lower = $(shell echo $(1) | tr FS fs)
 gls_results = build/pnr/$(1)/results/asap7/hrl_$(call gls_lower,$(1))/base
+gls_rtl = $(filter %.sv,$(file < rtl/hrl_$(call gls_lower,$(1)).f))
 
 # the synthesis netlist of the layout run, or its routed netlist after make pnr
 ifeq ($(GLS_STAGE),synth)
@@ -32,6 +33,8 @@ gls-F gls-S: gls-%:
 	done
 	if [ "$(GLS_STAGE)" = synth ]; then $(MAKE) -C syn pnr-synth-$*; fi
 	@test -s $(call gls_netlist,$*) || { echo "no netlist $(call gls_netlist,$*), run make pnr"; exit 1; }
+	@stale=$$(find $(call gls_rtl,$*) -newer $(call gls_netlist,$*) | head -n 1); \
+	  test -z "$$stale" || { echo "$(call gls_netlist,$*) is older than $$stale, run make pnr"; exit 1; }
 	rm -rf $(GLS_ROOT)/$*
 	mkdir -p $(GLS_ROOT)/$*
 	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(GLS_ROOT)/$*/cases $(GLS_CASE)
