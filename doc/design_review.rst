@@ -19,6 +19,16 @@ pattern of pushes and pops, reservations straddling a ring end, a stalled
 output with every ring and queue full, aborts with two frames queued, and
 reset with the queue holding frames.
 
+A third change moved every clock-gate enable onto flops, built each RAM from
+the fakeram7 shape that fits it, divided the centroids at one pair every four
+cycles, merged the two RAM queues into one module and stated the STATUS busy
+bits at the ports. It was reviewed in the same way before its RTL (R4-1 to
+R4-6). Cases traced and found sound in that review: the back-to-back prefetch
+into the other context, a scrub while the other context walks, a payload
+segment freed and taken again in consecutive cycles, frames of zero and one
+hit, collision hits, a reset during an access, the divider's bit count,
+latency and issue interval, and both queues of the merged FIFO.
+
 Cases traced and found sound in the first review: straight tracks, channel
 turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
 branch, a 2x2 block, singletons, entry selection right after a cluster ends,
@@ -203,3 +213,50 @@ reset and a TBIN_SHIFT write in mid-frame.
      - Idle is defined by ownership: no frame granted to the context, INIT
        done, no frame holding the segment.
      - power_low, power_full and every case with the macro clock checker
+   * - R4-1
+     - high
+     - With the context gate flop reset low and set one cycle ahead of its
+       phase, the first INIT write after reset got no clock edge, so address
+       0 of every bank kept the cells of the frame cut by the reset.
+     - The INIT writes trail INIT_BUSY by one cycle, so the gate flop is
+       open for all 2,048 writes. A bound assertion requires the gate open in
+       every cycle with an access.
+     - reset_init, reset_walk, reset_emit and every case (gate assertion in
+       the RAM wrapper checker); a_reset_bank_unclocked
+   * - R4-2
+     - medium
+     - The shape rule depended on a halo the plan did not give. Without a
+       halo a cell bank became 32 macros of 64 x 21, adding a 32-way read
+       multiplexer to the walk loop.
+     - The rule counts the flow's halo of 5 um by 2 um, which keeps every
+       cell bank in one fakeram7_2048x39.
+     - make -C syn macros (shapes per build and size against the config)
+   * - R4-3
+     - low
+     - The flow's macro list could not name exactly the shapes used when the
+       two sizes use different shapes.
+     - The config lists the shapes used at either size, and the macros
+       target fails when elaboration uses a shape the config does not list.
+     - make -C syn macros
+   * - R4-4
+     - medium
+     - The rise of EMIT_BUSY follows the start of the walk, which depends on
+       the fill rate and cannot be predicted from the port events alone.
+     - EMIT_BUSY is given by two rules at the ports, one that forces 1 from
+       the first output beat to the last and one that forces 0 outside the
+       span from 12 cycles after the input tlast to the output tlast.
+       PAYLOAD_BUSY is exact.
+     - every case (STATUS reads under traffic in the testbench)
+   * - R4-5
+     - low
+     - A layout of a unit without the reset synchronizer has no pin to time
+       its ports against.
+     - Open. Every layout of this revision holds the whole block.
+     - none yet
+   * - R4-6
+     - low
+     - With the plan's own figures the layout size was still above 40,000
+       cells.
+     - The layout size is chosen from the per-module cell count, and the
+       layout report fails a layout of 40,000 cells or more.
+     - make -C syn pnr-cells, make pnr
