@@ -288,11 +288,12 @@ count and the cluster count) enters the frame queue, an ``hrl_ram_fifo`` of
 EMIT_FRAMES = 4,096 entries in one bank, in which a write has priority over a
 read. A summary reaches the head two cycles after the walk ends when the queue
 is empty. The walk side counts the headers and records written and the end of
-the written ID stack over all frames. No later frame starts its walk before
-the summary of the emitter's frame is at the head of the queue (bound
-assertion), so every header or record that appears until then belongs to that
-frame. The summary then gives the frame's cluster count, and the emitter pops
-it with the frame record. The frame record, hit count and segment count travel
+the written ID stack over all frames. A header or record that appears while
+the emitter's frame is still being walked belongs to that frame. Once the walk
+has ended, the emitter waits for the frame's summary at the head of the queue,
+because the next frame's walk can start before it arrives (idle_one_hit,
+flow_chain_small). The summary gives the frame's cluster count, and the
+emitter pops it with the frame record. The frame record, hit count and segment count travel
 with the frame's last item to the output, and the frame done pulse carries the
 counts back to ctl. 4,096 queued frames give the output at least 8,192 beats
 of work, more than the longest walk of 5,121 cycles, so a full frame queue

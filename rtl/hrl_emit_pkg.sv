@@ -70,6 +70,7 @@ package hrl_emit_pkg;
   // walk-side progress, counted over all frames
   typedef struct packed {
     logic [FRAME_TAG_W-1:0]                frames_started;
+    logic [FRAME_TAG_W-1:0]                frames_ended;
     logic [hrl_pkg::STACK_RING_ADDR_W-1:0] stack_end;
     logic [hrl_pkg::STACK_RING_ADDR_W-1:0] headers_written;
     logic [RECORD_COUNT_W-1:0]             records_written;

@@ -66,6 +66,9 @@ module hrl_emit_read
   logic            [       ITEM_COUNT_W-1:0]            item_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // frame being read, known from its summary once its walk has ended
+  logic                                                 frame_open;
+
   // record prefetch
   logic            [     RECORD_COUNT_W-1:0]            prefetch_count;
   logic                                                 prefetch_pending_s1;
@@ -145,13 +148,14 @@ module hrl_emit_read
     logic                                  frame_push;
     logic                                  issued;
 
-    // No later frame starts its walk before the summary of this frame reaches the head of the
-    // queue, so every header written until then belongs to this frame. The summary then gives the
-    // cluster count.
+    // A header written while the frame is still being walked belongs to it. Once the walk has
+    // ended, the summary tells how many clusters the frame has.
     assign rdata_s1 = idstack_read_rdata;
     assign frame_pending = (walker_frames != stack_read_progress.frames_started);
+    assign frame_open = (walker_frames == stack_read_progress.frames_ended);
     assign frame_finished = frames_read_valid && (walker_cluster == frames_read_head.clusters);
-    assign header_ready = (stack_read_progress.headers_written != walker_headers) && !frame_finished;
+    assign header_ready = (stack_read_progress.headers_written != walker_headers)
+        && (frames_read_valid ? !frame_finished : frame_open);
     assign item_room = (32'(item_count) + 32'(read_item_s1)) < ITEM_FIFO_DEPTH;
     assign frame_push     = (walker_state == WALKER_NEXT) && frame_finished && !read_item_s1
                           && !item_full;
@@ -296,11 +300,12 @@ module hrl_emit_read
     logic                                cluster_push;
     logic                                frame_push;
 
-    // as in F, every record written before the summary reaches the head belongs to this frame
+    // a record written while the frame is still being walked belongs to it
     assign frame_pending = (counter_frames != stack_read_progress.frames_started);
+    assign frame_open = (counter_frames == stack_read_progress.frames_ended);
     assign frame_finished = frames_read_valid && (counter_cluster == frames_read_head.clusters);
     assign cluster_ready = (stack_read_progress.records_written != counter_records)
-        && !frame_finished;
+        && (frames_read_valid ? !frame_finished : frame_open);
     assign frame_push = (counter_state == COUNTER_NEXT) && frame_finished && !item_full;
     assign cluster_push = (counter_state == COUNTER_NEXT) && cluster_ready && !item_full;
 

@@ -49,10 +49,7 @@ module hrl_emit_stack
 
   // frame being walked
   logic            [      FRAME_TAG_W-1:0]                 frames_started;
-  // watched by the bound checkers and the emit proof only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [      FRAME_TAG_W-1:0]                 frames_ended;
-  /* verilator lint_on UNUSEDSIGNAL */
   frame_desc_t                                             walk_desc;
   logic            [      HIT_COUNT_W-1:0]                 walk_clusters;
   frame_summary_t                                          summary_s0;
@@ -523,6 +520,7 @@ module hrl_emit_stack
 
   // progress towards the emitter
   assign stack_read_progress.frames_started  = frames_started;
+  assign stack_read_progress.frames_ended    = frames_ended;
   assign stack_read_progress.records_written = records_written;
 
 endmodule

@@ -285,13 +285,6 @@ module hrl_emit_checker
   assert property (@(posedge clk) disable iff (!rst_n) frames_pop |-> frames_read < frames_ended)
   else $error("emit: frame left the queue before its walk ended");
 
-  // The emitter counts every header or record written before the summary of its frame reaches the
-  // head of the frame queue as part of that frame, so no later frame may have ended or started.
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !frames_head_valid && (frames_ended != frames_read)
-      |-> (frames_ended == frames_read + 1) && (frames_started == frames_ended))
-  else $error("emit: a later frame was walked before the summary of the frame being read arrived");
-
   assert property (@(posedge clk) disable iff (!rst_n)
     emit_ctl_frame_done |-> done_in_order && frames_read > frames_done)
   else $error("emit: frame done out of walk order or with the wrong hit or segment count");
@@ -454,6 +447,17 @@ module hrl_emit_checker
     header_before_summary_cover :
     cover property (@(posedge clk) disable iff (!rst_n)
       idstack_read && !frames_head_valid && (frames_ended != frames_read));
+
+    // a header is waiting while the frame's walk has ended and its summary is still on its way
+    header_guard_cover :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      (u_read.g_walker.walker_headers != u_read.stack_read_progress.headers_written)
+        && !frames_head_valid && !u_read.frame_open);
+  end else begin : g_counter_cover
+    record_guard_cover :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      (u_read.g_counter.counter_records != u_read.stack_read_progress.records_written)
+        && !frames_head_valid && !u_read.frame_open);
   end
 
 endmodule
