@@ -35,8 +35,11 @@ TB_SOURCES := $(wildcard dv/tb/*.sv dv/checkers/*.sv)
 CHECKERS_F := $(wildcard dv/checkers/*.sv)
 CHECKERS_S := $(filter-out %/hrl_hitbuf_checker.sv %/hrl_power_payload_checker.sv,$(CHECKERS_F))
 
-VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique \
+# the case runs of make test carry line coverage, so make coverage only merges their data
+LINE_COVERAGE ?= --coverage-line
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user $(LINE_COVERAGE) \
+	--timescale 1ns/1ps --x-initial unique --x-assign unique \
 	-j $(JOBS) --top-module hrl_tb -o Vhrl_tb
 
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -197,7 +200,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools
 	@echo "elab $*: no latch outside hrl_clkgate, no loop, no undriven or multiply driven net"
 
 clean:
-	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) \
+	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) $(COV_ROOT) \
 	  $(addprefix $(BUILD_DIR)/,$(UNIT_BENCHES))
 
 -include dv/mutants/mutants.mk formal/formal.mk formal/emit.mk dv/coverage.mk syn/power.mk dv/gls/gls.mk

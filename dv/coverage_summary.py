@@ -39,7 +39,7 @@ def waived(waivers, name, line):
     return any(name == file and first <= line <= last for file, first, last, _ in waivers)
 
 
-def collect(data, run_root):
+def collect(data):
     """Point counts per build, summed over instances, and cover counts."""
     points = {}
     covers = {}
@@ -57,8 +57,25 @@ def collect(data, run_root):
                 build_points[key] += count
         points[build] = build_points
         covers[build] = build_covers
-    failed = sorted(f"{path.parent.name}/{path.stem}" for path in run_root.glob("*/*.fail"))
-    return points, covers, failed
+    return points, covers
+
+
+def check_runs(builds, case_root, result_root):
+    """Every case of a build needs a passing result and the coverage file of that run."""
+    problems = []
+    for build in builds:
+        cases = sorted(path.parent.name for path in (case_root / build).glob("*/stim.txt"))
+        if not cases:
+            problems.append(f"no cases of build {build} under {case_root}")
+        for case in cases:
+            result = result_root / build / f"{case}.sim"
+            if not result.exists():
+                problems.append(f"no result of case {build}/{case} under {result_root}")
+            elif not result.read_text().startswith("PASS"):
+                problems.append(f"case failed: {build}/{case}")
+            elif not (case_root / build / case / "coverage.dat").exists():
+                problems.append(f"no coverage file of case {build}/{case}")
+    return problems
 
 
 def union(points):
@@ -105,7 +122,8 @@ def totals(files):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", nargs="+", help="BUILD=FILE, the merged coverage file of a build")
-    parser.add_argument("--runs", type=Path, required=True, help="folder of the runs, for failures")
+    parser.add_argument("--cases", type=Path, required=True, help="case folders of the runs")
+    parser.add_argument("--results", type=Path, required=True, help="pass or fail of each run")
     parser.add_argument("--waivers", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--min", type=float, default=90.0, help="required percentage")
@@ -115,9 +133,11 @@ def main():
     data = {build: Path(path) for build, path in data.items()}
     builds = list(data)
     waivers = read_waivers(args.waivers)
-    points, covers, failed = collect(data, args.runs)
-    if not any(points.values()):
-        sys.exit("no coverage data found")
+    points, covers = collect(data)
+    for build in builds:
+        if not points[build]:
+            sys.exit(f"no line or branch points in {data[build]}, so its bench was built "
+                     "without line coverage")
 
     files, missed, excluded = tally(union(points), waivers)
     lines, branches = totals(files)
@@ -159,7 +179,7 @@ def main():
     if percent(*branches) < args.min:
         problems.append(f"branch coverage {percent(*branches):.1f}% is below {args.min:.0f}%")
     problems += [f"cover point never hit: {name}" for name in zero_covers]
-    problems += [f"case failed during the coverage run: {name}" for name in failed]
+    problems += check_runs(builds, args.cases, args.results)
     report.append("")
     report += problems or ["all targets met"]
 
