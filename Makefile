@@ -68,18 +68,21 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools
 # simulation
 test: tools
 	@rm -rf $(RESULT_ROOT)
-	$(MAKE) --no-print-directory cases sims
-	$(MAKE) --no-print-directory -j$(JOBS) runs
-	$(MAKE) --no-print-directory -j$(JOBS) labels
-	$(MAKE) --no-print-directory -j$(JOBS) pytest units
+	$(MAKE) --no-print-directory -j$(JOBS) cases sims
+	$(MAKE) --no-print-directory -j$(JOBS) runs labels pytest units
 	$(MAKE) --no-print-directory covers figures
 	$(MAKE) --no-print-directory summary
 
 cases: $(addprefix cases-,$(BUILDS))
 
+# one model process per case, the long cases first, each marked for the order of the runs
 $(addprefix cases-,$(BUILDS)): cases-%:
 	@rm -rf $(CASE_ROOT)/$*
-	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(CASE_ROOT)/$*
+	@mkdir -p $(CASE_ROOT)/$*
+	$(PYTHON) dv/model/hrl_mkcases.py --build $* --list | sort -k2,2r > $(CASE_ROOT)/$*/list.txt
+	cut -d' ' -f1 $(CASE_ROOT)/$*/list.txt \
+	  | xargs -P $(JOBS) -I{} $(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(CASE_ROOT)/$* {}
+	@sed -n 's/ long$$//p' $(CASE_ROOT)/$*/list.txt | xargs -I{} touch $(CASE_ROOT)/$*/{}/long
 
 sims: $(foreach build,$(BUILDS),$(SIM_ROOT)/$(build)/Vhrl_tb)
 
@@ -89,8 +92,12 @@ $(SIM_ROOT)/%/Vhrl_tb: $(RTL_SOURCES) $(TB_SOURCES)
 	  $(CHECKERS_$*) dv/tb/hrl_tb.sv > $(@D)/build.log 2>&1 \
 	  || { grep -A4 -E '%(Error|Warning)' $(@D)/build.log | head -40; exit 1; }
 
-CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(wildcard $(CASE_ROOT)/*/*/stim.txt))
-LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(wildcard $(CASE_ROOT)/*/*/stim.txt))
+# the long cases first and each group by stimulus size, so that no long run starts last
+SIZED_STIMULI = $(shell ls -S $(CASE_ROOT)/*/*/stim.txt 2> /dev/null)
+LONG_STIMULI = $(filter $(patsubst %/long,%/stim.txt,$(wildcard $(CASE_ROOT)/*/*/long)),$(SIZED_STIMULI))
+CASE_STIMULI = $(LONG_STIMULI) $(filter-out $(LONG_STIMULI),$(SIZED_STIMULI))
+CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(CASE_STIMULI))
+LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(CASE_STIMULI))
 
 runs: $(CASE_RESULTS)
 labels: $(LABEL_RESULTS)
