@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -93,51 +94,57 @@ def prepare(work, mutant, revision=None):
     return None
 
 
-def run_case(work, test, jobs, timeout):
-    """Build the testbench on the copy and run one case with the Makefile's case rule."""
-    build, case = test.split("/")
+def run_cases(work, build, cases, jobs, timeout):
+    """Build the testbench on the copy once and run the named cases with the Makefile's case
+    rule. Returns the status and detail of each case."""
     out = work / "out"
     environment = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
     generate = subprocess.run(
         [sys.executable, "dv/model/hrl_mkcases.py", "--build", build, "--out",
-         f"out/cases/{build}", case], cwd=work, capture_output=True, text=True, env=environment)
+         f"out/cases/{build}", *cases], cwd=work, capture_output=True, text=True, env=environment)
     if generate.returncode != 0:
-        return "case error", generate.stderr.strip().splitlines()[-1:]
+        return {case: ("case error", generate.stderr.strip().splitlines()[-1:]) for case in cases}
+
+    # line coverage is left out because it only slows the build and the run
     make = ["make", "--no-print-directory", "BUILD_DIR=out", f"JOBS={jobs}",
-            f"CASE_TIMEOUT={timeout}"]
+            f"CASE_TIMEOUT={timeout}", "LINE_COVERAGE="]
     built = subprocess.run(make + [f"out/sim/{build}/Vhrl_tb"], cwd=work, capture_output=True,
                            text=True, env=environment)
     if built.returncode != 0:
-        return "build error", built.stdout.strip().splitlines()[-2:]
-    subprocess.run(make + [f"out/results/{build}/{case}.sim"], cwd=work, capture_output=True,
-                   text=True, env=environment)
-    result = (out / "results" / build / f"{case}.sim").read_text().strip()
-    log = (out / "cases" / build / case / "sim.log")
-    log_text = log.read_text(errors="replace") if log.exists() else ""
-    if result.startswith("PASS"):
-        return "pass", []
-    if "no PASS line" in result and "watchdog" not in log_text:
-        return "timeout", [result]
-    return "fail", [result]
+        return {case: ("build error", built.stdout.strip().splitlines()[-2:]) for case in cases}
+    subprocess.run(make + [f"-j{jobs}"] + [f"out/results/{build}/{case}.sim" for case in cases],
+                   cwd=work, capture_output=True, text=True, env=environment)
+
+    statuses = {}
+    for case in cases:
+        result = (out / "results" / build / f"{case}.sim").read_text().strip()
+        log = out / "cases" / build / case / "sim.log"
+        log_text = log.read_text(errors="replace") if log.exists() else ""
+        if result.startswith("PASS"):
+            statuses[case] = ("pass", [])
+        elif "no PASS line" in result and "watchdog" not in log_text:
+            statuses[case] = ("timeout", [result])
+        else:
+            statuses[case] = ("fail", [result])
+    return statuses
 
 
-def evaluate(mutant, out_root, jobs, timeout, revision):
+def evaluate(mutant, out_root, timeout, revision):
     work = out_root / mutant["id"]
     error = prepare(work, mutant, revision)
     if error:
         return mutant["id"], error, []
-    status, detail = run_case(work, mutant["test"], jobs, timeout)
+    build, case = mutant["test"].split("/")
+    status, detail = run_cases(work, build, [case], 1, timeout)[case]
     outcome = {"pass": "survived", "fail": "killed"}.get(status, status)
     return mutant["id"], outcome, detail
 
 
-def baseline(tests, out_root, jobs, timeout, revision):
-    results = {}
-    for test in sorted(tests):
-        work = out_root / "baseline" / test.replace("/", "_")
-        prepare(work, None, revision)
-        results[test] = run_case(work, test, jobs, timeout)
-    return results
+def baseline(build, cases, out_root, timeout, revision):
+    work = out_root / "baseline" / build
+    prepare(work, None, revision)
+    statuses = run_cases(work, build, sorted(cases), 2, timeout)
+    return {f"{build}/{case}": status for case, status in statuses.items()}
 
 
 def main():
@@ -153,22 +160,32 @@ def main():
     out_root = (ROOT / args.out).resolve()
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     waivers = read_waivers()
-    workers = max(1, args.jobs // 2)
+    tests = defaultdict(set)
+    for row in rows:
+        build, case = row["test"].split("/")
+        tests[build].add(case)
 
-    reference = baseline({row["test"] for row in rows}, out_root, args.jobs, args.timeout,
-                         args.rev)
-    broken = {test for test, (status, _) in reference.items() if status != "pass"}
-    for test in sorted(broken):
-        print(f"baseline {test}: {reference[test][0]} {' '.join(reference[test][1])}")
-
+    # The unmutated runs share the pool with the mutants. A mutant whose test fails unmutated is
+    # reported as not run, whatever its own result.
+    reference = {}
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(evaluate, row, out_root, 2, args.timeout, args.rev)
-                   for row in rows if row["test"] not in broken]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        references = [pool.submit(baseline, build, cases, out_root, args.timeout, args.rev)
+                      for build, cases in sorted(tests.items())]
+        futures = {pool.submit(evaluate, row, out_root, args.timeout, args.rev): row["test"]
+                   for row in rows}
+        for future in concurrent.futures.as_completed(references):
+            reference.update(future.result())
+        broken = {test for test, (status, _) in reference.items() if status != "pass"}
+        for test in sorted(broken):
+            print(f"baseline {test}: {reference[test][0]} {' '.join(reference[test][1])}",
+                  flush=True)
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, detail = future.result()
-            results[ident] = (outcome, detail)
+            if futures[future] in broken:
+                continue
             print(f"{ident} {outcome} {' '.join(detail)[:200]}", flush=True)
+            results[ident] = (outcome, detail)
 
     proofs = read_equivalent()
     for ident, (outcome, detail) in list(results.items()):
