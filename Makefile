@@ -35,8 +35,11 @@ TB_SOURCES := $(wildcard dv/tb/*.sv dv/checkers/*.sv)
 CHECKERS_F := $(wildcard dv/checkers/*.sv)
 CHECKERS_S := $(filter-out %/hrl_hitbuf_checker.sv %/hrl_power_payload_checker.sv,$(CHECKERS_F))
 
-VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique \
+# the case runs of make test carry line coverage, so make coverage only merges their data
+LINE_COVERAGE ?= --coverage-line
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user $(LINE_COVERAGE) \
+	--timescale 1ns/1ps --x-initial unique --x-assign unique \
 	-j $(JOBS) --top-module hrl_tb -o Vhrl_tb
 
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -65,18 +68,21 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools
 # simulation
 test: tools
 	@rm -rf $(RESULT_ROOT)
-	$(MAKE) --no-print-directory cases sims
-	$(MAKE) --no-print-directory -j$(JOBS) runs
-	$(MAKE) --no-print-directory -j$(JOBS) labels
-	$(MAKE) --no-print-directory -j$(JOBS) pytest units
+	$(MAKE) --no-print-directory -j$(JOBS) cases sims
+	$(MAKE) --no-print-directory -j$(JOBS) runs labels pytest units
 	$(MAKE) --no-print-directory covers figures
 	$(MAKE) --no-print-directory summary
 
 cases: $(addprefix cases-,$(BUILDS))
 
+# one model process per case, the long cases first, each marked for the order of the runs
 $(addprefix cases-,$(BUILDS)): cases-%:
 	@rm -rf $(CASE_ROOT)/$*
-	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(CASE_ROOT)/$*
+	@mkdir -p $(CASE_ROOT)/$*
+	$(PYTHON) dv/model/hrl_mkcases.py --build $* --list | sort -k2,2r > $(CASE_ROOT)/$*/list.txt
+	cut -d' ' -f1 $(CASE_ROOT)/$*/list.txt \
+	  | xargs -P $(JOBS) -I{} $(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(CASE_ROOT)/$* {}
+	@sed -n 's/ long$$//p' $(CASE_ROOT)/$*/list.txt | xargs -I{} touch $(CASE_ROOT)/$*/{}/long
 
 sims: $(foreach build,$(BUILDS),$(SIM_ROOT)/$(build)/Vhrl_tb)
 
@@ -86,8 +92,12 @@ $(SIM_ROOT)/%/Vhrl_tb: $(RTL_SOURCES) $(TB_SOURCES)
 	  $(CHECKERS_$*) dv/tb/hrl_tb.sv > $(@D)/build.log 2>&1 \
 	  || { grep -A4 -E '%(Error|Warning)' $(@D)/build.log | head -40; exit 1; }
 
-CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(wildcard $(CASE_ROOT)/*/*/stim.txt))
-LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(wildcard $(CASE_ROOT)/*/*/stim.txt))
+# the long cases first and each group by stimulus size, so that no long run starts last
+SIZED_STIMULI = $(shell ls -S $(CASE_ROOT)/*/*/stim.txt 2> /dev/null)
+LONG_STIMULI = $(filter $(patsubst %/long,%/stim.txt,$(wildcard $(CASE_ROOT)/*/*/long)),$(SIZED_STIMULI))
+CASE_STIMULI = $(LONG_STIMULI) $(filter-out $(LONG_STIMULI),$(SIZED_STIMULI))
+CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(CASE_STIMULI))
+LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(CASE_STIMULI))
 
 runs: $(CASE_RESULTS)
 labels: $(LABEL_RESULTS)
@@ -197,7 +207,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: tools
 	@echo "elab $*: no latch outside hrl_clkgate, no loop, no undriven or multiply driven net"
 
 clean:
-	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) \
+	rm -rf $(CASE_ROOT) $(SIM_ROOT) $(RESULT_ROOT) $(ELAB_ROOT) $(LINT_ROOT) $(COV_ROOT) \
 	  $(addprefix $(BUILD_DIR)/,$(UNIT_BENCHES))
 
 -include dv/mutants/mutants.mk formal/formal.mk formal/emit.mk dv/coverage.mk syn/power.mk dv/gls/gls.mk
