@@ -15,9 +15,18 @@ module hrl_power_macro_checker
     input logic        [HIT_COUNT_W-1:0] emit_ctl_frame_hits
 );
 
-  localparam int unsigned MACRO_WIDTH = 39;
   localparam int unsigned QUEUE_BANKS = 2;
   localparam bit HAS_PAYLOAD = (BUILD == BUILD_F);
+
+  // commit queue entry, without the payload pointer in S, as hrl_ingest builds it
+  localparam int unsigned QUEUE_ENTRY_W = HAS_PAYLOAD ? $bits(
+      commit_entry_t
+  ) : $bits(
+      commit_entry_t
+  ) - $bits(
+      payload_ptr_t
+  );
+  localparam int unsigned QUEUE_BANK_DEPTH = COMMIT_QUEUE_DEPTH / QUEUE_BANKS;
 
   // macro tiling of each RAM, rows and macros per row
   localparam int unsigned CELL_ROWS = ram_rows(CELL_DEPTH, $bits(cell_t));
@@ -30,6 +39,9 @@ module hrl_power_macro_checker
   localparam int unsigned RECORD_COLS = ram_columns(RECORD_RING_DEPTH, RECORD_W);
   localparam int unsigned RECORD_ROW_WORDS = ram_row_words(RECORD_RING_DEPTH, RECORD_W);
   localparam int unsigned FRAME_ROWS = ram_rows(EMIT_FRAMES, $bits(frame_summary_t));
+  localparam int unsigned FRAME_COLS = ram_columns(EMIT_FRAMES, $bits(frame_summary_t));
+  localparam int unsigned QUEUE_ROWS = ram_rows(QUEUE_BANK_DEPTH, QUEUE_ENTRY_W);
+  localparam int unsigned QUEUE_COLS = ram_columns(QUEUE_BANK_DEPTH, QUEUE_ENTRY_W);
 
   // ring occupancy model: a frame reserves 2n ID entries and n records from its walk take to the
   // end of its emission, and leaves n + C ID entries and C records behind
@@ -49,21 +61,15 @@ module hrl_power_macro_checker
   longint unsigned cycles;
   longint unsigned bank_edges[NUM_CTX][NUM_BANKS][CELL_ROWS];
   longint unsigned table_edges[NUM_CTX][TABLE_ROWS];
-  longint unsigned queue_edges[QUEUE_BANKS];
+  longint unsigned queue_edges[QUEUE_BANKS][QUEUE_ROWS];
   longint unsigned id_edges[STACK_BANKS][ID_ROWS];
   longint unsigned record_edges[RECORD_ROWS];
   longint unsigned frame_edges[FRAME_ROWS];
-  int unsigned queue_macros;
-  int unsigned frame_macros;
 
   // filled in by the payload checker in F
   longint unsigned pointer_enables[NUM_CTX];
   longint unsigned payload_enables;
   int unsigned payload_macros = 0;
-
-  function automatic int unsigned columns(input int unsigned width);
-    return (width + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  endfunction
 
   // a circular window of a ring that overlaps one part of it, a macro row or a bank
   function automatic logic window_covers(input int unsigned tail, input int unsigned length,
@@ -184,20 +190,22 @@ module hrl_power_macro_checker
 
   // commit queue, clocked only while it holds entries or takes one
   for (genvar bank = 0; bank < QUEUE_BANKS; bank++) begin : g_queue
-    logic queue_gclk;
+    for (genvar row = 0; row < QUEUE_ROWS; row++) begin : g_row
+      logic queue_gclk;
 
-    assign queue_gclk = u_ingest.u_queue.g_bank[bank].u_bank.g_macro.g_row[0].row_gclk;
+      assign queue_gclk = u_ingest.u_queue.g_bank[bank].u_bank.g_macro.g_row[row].row_gclk;
 
-    a_empty_queue_unclocked :
-    assert property (@(posedge queue_gclk) disable iff (!rst_sync_n)
-        u_ingest.u_queue.count != '0 || u_ingest.u_queue.push);
+      a_empty_queue_unclocked :
+      assert property (@(posedge queue_gclk) disable iff (!rst_sync_n)
+          u_ingest.u_queue.count != '0 || u_ingest.u_queue.push);
 
-    a_reset_queue_unclocked :
-    assert property (@(posedge queue_gclk) rst_sync_n || !reset_held);
+      a_reset_queue_unclocked :
+      assert property (@(posedge queue_gclk) rst_sync_n || !reset_held);
 
-    always @(posedge queue_gclk) begin
-      if (rst_sync_n) begin
-        queue_edges[bank]++;
+      always @(posedge queue_gclk) begin
+        if (rst_sync_n) begin
+          queue_edges[bank][row]++;
+        end
       end
     end
   end
@@ -277,7 +285,9 @@ module hrl_power_macro_checker
       pointer_enables[ctx] = 0;
     end
     for (int unsigned bank = 0; bank < QUEUE_BANKS; bank++) begin
-      queue_edges[bank] = 0;
+      for (int unsigned row = 0; row < QUEUE_ROWS; row++) begin
+        queue_edges[bank][row] = 0;
+      end
     end
     for (int unsigned bank = 0; bank < STACK_BANKS; bank++) begin
       for (int unsigned row = 0; row < ID_ROWS; row++) begin
@@ -290,8 +300,6 @@ module hrl_power_macro_checker
     for (int unsigned row = 0; row < FRAME_ROWS; row++) begin
       frame_edges[row] = 0;
     end
-    queue_macros = columns($bits(u_ingest.u_queue.g_bank[0].u_bank.rdata));
-    frame_macros = columns($bits(u_emit.u_frames.g_bank[0].u_bank.rdata));
   end
 
   final begin
@@ -343,7 +351,9 @@ module hrl_power_macro_checker
 
     group = 0;
     for (int unsigned bank = 0; bank < QUEUE_BANKS; bank++) begin
-      group += queue_edges[bank] * longint'(queue_macros);
+      for (int unsigned row = 0; row < QUEUE_ROWS; row++) begin
+        group += queue_edges[bank][row] * longint'(QUEUE_COLS);
+      end
     end
     total += group;
     groups = {groups, $sformatf(", queue %0d", group)};
@@ -366,14 +376,14 @@ module hrl_power_macro_checker
 
     group  = 0;
     for (int unsigned row = 0; row < FRAME_ROWS; row++) begin
-      group += frame_edges[row] * longint'(frame_macros);
+      group += frame_edges[row] * longint'(FRAME_COLS);
     end
     total += group;
     groups = {groups, $sformatf(", frame queue %0d", group)};
 
     macros = NUM_CTX * (NUM_BANKS * CELL_ROWS * CELL_COLS + TABLE_ROWS * TABLE_COLS) +
-        QUEUE_BANKS * queue_macros + (HAS_PAYLOAD ? STACK_BANKS * ID_ROWS * ID_COLS : 0) +
-        RECORD_ROWS * RECORD_COLS + FRAME_ROWS * frame_macros + payload_macros;
+        QUEUE_BANKS * QUEUE_ROWS * QUEUE_COLS + (HAS_PAYLOAD ? STACK_BANKS * ID_ROWS * ID_COLS : 0) +
+        RECORD_ROWS * RECORD_COLS + FRAME_ROWS * FRAME_COLS + payload_macros;
     per_cycle = (cycles == 0) ? 0.0 : real'(total) / real'(cycles);
     $display("power %s: macro clock enables %0.2f per cycle of %0d macros over %0d cycles%s",
              case_name, per_cycle, macros, cycles, groups);
