@@ -425,6 +425,7 @@ Other runs
      - content
    * - ``make coverage``
      - line and branch coverage of the RTL over every case in both builds,
+       merged from the coverage data that the runs of ``make test`` write,
        target 90%, exclusions with a reason in ``dv/coverage_waivers.txt``
    * - ``make formal``
      - SymbiYosys proofs on the walk and on emit at the small size

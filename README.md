@@ -6,8 +6,9 @@ TPC with 256 pads. It takes frames of up to 1,024 hits over 64 time bins on a
 out again so that each cluster leaves as one contiguous, end-to-end ordered
 group. Build F sends the hits word for word with a two-word record after each
 cluster. Build S sends one summary record per cluster. Configuration and
-status use APB4. The target clock is 480 MHz on ASAP7. This is release 1.0
-(VERSION register 0x0001_0000).
+status use APB4. The target clock is 480 MHz on ASAP7. This revision is a
+release candidate for 1.0 (VERSION register 0x0001_0000). It is not released,
+because its layouts do not yet meet the sign-off rules (see known issues).
 
 ```
             +------------+ commit  +---------------------------------+
@@ -65,7 +66,7 @@ test plan and the proofs.
 make lint     # Verilator -Wall and slang, both builds
 make test     # reference-model cases in both builds, label check, model self-tests
 make elab     # Yosys elaboration, latch, loop and driver checks, both builds
-make coverage # line, branch and cover-point coverage over every case
+make coverage # line, branch and cover-point coverage, merged from the runs of make test
 make formal   # SymbiYosys proofs of the walk and of emit at the small size
 make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
