@@ -290,10 +290,12 @@ read. A summary reaches the head two cycles after the walk ends when the queue
 is empty. The walk side counts the headers and records written and the end of
 the written ID stack over all frames. A header or record that appears while
 the emitter's frame is still being walked belongs to that frame. Once the walk
-has ended, the emitter waits for the frame's summary at the head of the queue,
-because the next frame's walk can start before it arrives (idle_one_hit,
-flow_chain_small). The summary gives the frame's cluster count, and the
-emitter pops it with the frame record. The frame record, hit count and segment count travel
+has ended, the emitter reads no further header or record until the frame's
+summary is at the head of the queue, because the next frame's walk can start
+before it arrives (idle_one_hit, flow_chain_small). A header or record held
+back by this wait is reached in flow_status in both builds (cover points
+header_guard_cover and record_guard_cover). The summary gives the frame's
+cluster count, and the emitter pops it with the frame record. The frame record, hit count and segment count travel
 with the frame's last item to the output, and the frame done pulse carries the
 counts back to ctl. 4,096 queued frames give the output at least 8,192 beats
 of work, more than the longest walk of 5,121 cycles, so a full frame queue
