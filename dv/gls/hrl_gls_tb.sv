@@ -72,20 +72,20 @@ module hrl_gls_tb;
   );
 
   // case contents
-  reg     [      2:0] item_kind     [0:MAX_ITEMS-1];
-  reg     [     63:0] item_data     [0:MAX_ITEMS-1];
-  reg                 item_last     [0:MAX_ITEMS-1];
-  reg     [     11:0] item_addr     [0:MAX_ITEMS-1];
-  reg     [     31:0] item_value    [0:MAX_ITEMS-1];
-  reg     [     31:0] item_mask     [0:MAX_ITEMS-1];
-  reg     [      3:0] item_strb     [0:MAX_ITEMS-1];
-  integer             item_line     [0:MAX_ITEMS-1];
-  reg     [OUT_W-1:0] expected_data [0:MAX_BEATS-1];
-  reg                 expected_last [0:MAX_BEATS-1];
+  reg     [      2:0] item_kind         [0:MAX_ITEMS-1];
+  reg     [     63:0] item_data         [0:MAX_ITEMS-1];
+  reg                 item_last         [0:MAX_ITEMS-1];
+  reg     [     11:0] item_addr         [0:MAX_ITEMS-1];
+  reg     [     31:0] item_value        [0:MAX_ITEMS-1];
+  reg     [     31:0] item_mask         [0:MAX_ITEMS-1];
+  reg     [      3:0] item_strb         [0:MAX_ITEMS-1];
+  integer             item_line         [0:MAX_ITEMS-1];
+  reg     [OUT_W-1:0] expected_data     [0:MAX_BEATS-1];
+  reg                 expected_last     [0:MAX_BEATS-1];
   integer             item_count = 0;
   integer             beat_count = 0;
 
-  reg     [1023:0]    case_dir;
+  reg     [   1023:0] case_dir;
   integer             cycle = 0;
   integer             last_activity = 0;
   integer             in_frames = 0;
@@ -129,9 +129,11 @@ module hrl_gls_tb;
       fd = $fopen(path, "r");
       if (fd == 0) fail("cannot open stim.txt");
       line_number = 0;
-      words_left = 0;
-      frame_hits = 0;
-      while (!$feof(fd)) begin
+      words_left  = 0;
+      frame_hits  = 0;
+      while (!$feof(
+          fd
+      )) begin
         text = 0;
         if ($fgets(text, fd) != 0) begin
           line_number = line_number + 1;
@@ -160,7 +162,8 @@ module hrl_gls_tb;
               end else if (data[63:60] == 4'h1) begin
                 frame_hits = frame_hits + 1;
                 words_left = (data[28:24] + 3) / 4;
-                if (frame_hits > LAYOUT_MAX_HITS) fail("a frame has more hits than the layout size");
+                if (frame_hits > LAYOUT_MAX_HITS)
+                  fail("a frame has more hits than the layout size");
               end
               if (last[0]) begin
                 frame_hits = 0;
@@ -216,7 +219,9 @@ module hrl_gls_tb;
     begin
       fd = $fopen(path, "r");
       if (fd == 0) fail("cannot open expected.txt");
-      while (!$feof(fd)) begin
+      while (!$feof(
+          fd
+      )) begin
         text = 0;
         if ($fgets(text, fd) != 0) begin
           kind = 8'd0;
@@ -261,8 +266,14 @@ module hrl_gls_tb;
     seen_prdata  = prdata;
     seen_pslverr = pslverr;
     if (checking && (^{s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr} === 1'bx))
-      fail($sformatf("control output unknown: tready %b tvalid %b tlast %b pready %b pslverr %b",
-                     s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr));
+      fail($sformatf(
+           "control output unknown: tready %b tvalid %b tlast %b pready %b pslverr %b",
+           s_axis_tready,
+           m_axis_tvalid,
+           m_axis_tlast,
+           pready,
+           pslverr
+           ));
   end
 
   // output monitor and backpressure
@@ -274,16 +285,21 @@ module hrl_gls_tb;
       if (out_index >= beat_count)
         fail($sformatf("unexpected beat %0d: %h last %b", out_index, seen_m_data, seen_m_last));
       if (seen_m_data !== expected_data[out_index] || seen_m_last !== expected_last[out_index])
-        fail($sformatf("beat %0d: expected %h last %b, seen %h last %b", out_index,
-                       expected_data[out_index], expected_last[out_index], seen_m_data,
-                       seen_m_last));
+        fail($sformatf(
+             "beat %0d: expected %h last %b, seen %h last %b",
+             out_index,
+             expected_data[out_index],
+             expected_last[out_index],
+             seen_m_data,
+             seen_m_last
+             ));
       out_index = out_index + 1;
       if (seen_m_last) out_frames = out_frames + 1;
     end
     m_axis_tready = ($random % 4) != 0;
     if (checking && !finished && cycle - last_activity > WATCHDOG_CYCLES)
-      fail($sformatf("no transfer for %0d cycles, beat %0d of %0d", WATCHDOG_CYCLES, out_index,
-                     beat_count));
+      fail($sformatf(
+           "no transfer for %0d cycles, beat %0d of %0d", WATCHDOG_CYCLES, out_index, beat_count));
   end
 
   task next_cycle;
@@ -312,17 +328,30 @@ module hrl_gls_tb;
       case (item_kind[index])
         ITEM_WRITE:
         if (seen_pslverr !== (item_addr[index][11:2] > REG_LAST[11:2]))
-          fail($sformatf("stim line %0d: write %h pslverr %b", item_line[index], item_addr[index],
-                         seen_pslverr));
+          fail(
+              $sformatf(
+              "stim line %0d: write %h pslverr %b", item_line[index], item_addr[index], seen_pslverr
+              ));
         ITEM_READ:
         if (seen_pslverr !== 1'b0 || (seen_prdata & item_mask[index]) !== item_value[index])
-          fail($sformatf("stim line %0d: read %h expected %h mask %h, seen %h pslverr %b",
-                         item_line[index], item_addr[index], item_value[index], item_mask[index],
-                         seen_prdata, seen_pslverr));
+          fail($sformatf(
+               "stim line %0d: read %h expected %h mask %h, seen %h pslverr %b",
+               item_line[index],
+               item_addr[index],
+               item_value[index],
+               item_mask[index],
+               seen_prdata,
+               seen_pslverr
+               ));
         default:
         if (seen_pslverr !== 1'b1 || seen_prdata !== 32'h0)
-          fail($sformatf("stim line %0d: read %h expected an error, seen %h pslverr %b",
-                         item_line[index], item_addr[index], seen_prdata, seen_pslverr));
+          fail($sformatf(
+               "stim line %0d: read %h expected an error, seen %h pslverr %b",
+               item_line[index],
+               item_addr[index],
+               seen_prdata,
+               seen_pslverr
+               ));
       endcase
       psel = 1'b0;
       penable = 1'b0;
@@ -337,8 +366,8 @@ module hrl_gls_tb;
         next_cycle;
       end
       s_axis_tvalid = 1'b1;
-      s_axis_tdata = item_data[index];
-      s_axis_tlast = item_last[index];
+      s_axis_tdata  = item_data[index];
+      s_axis_tlast  = item_last[index];
       next_cycle;
       while (!seen_s_ready) next_cycle;
       last_activity = cycle;
@@ -385,7 +414,7 @@ module hrl_gls_tb;
           while (out_frames < in_frames) next_cycle;
           repeat (QUIESCE_CYCLES) next_cycle;
         end
-        default: apb_access(index);
+        default:   apb_access(index);
       endcase
     end
 
