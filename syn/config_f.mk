@@ -9,7 +9,7 @@ export VERILOG_FILES = $(addprefix $(HRL_ROOT)/,$(filter %.sv,$(file < $(HRL_ROO
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(HRL_ROOT)/syn/constraint_f.sdc
 
-# the layout is placed and routed at 256 hits a frame, synthesis alone at full size
+# the layout is placed and routed at 128 hits a frame, synthesis alone at full size
 ifeq ($(HRL_SIZE),layout)
 export VERILOG_DEFINES += -DHRL_LAYOUT
 else ifneq ($(HRL_SIZE),full)
@@ -22,7 +22,7 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
 # memory macros, the shapes that hrl_ram_sp chooses at either size
-HRL_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32
+HRL_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25
 export ADDITIONAL_LEFS = $(foreach macro,$(HRL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HRL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -9,7 +9,7 @@ export VERILOG_FILES = $(addprefix $(HRL_ROOT)/,$(filter %.sv,$(file < $(HRL_ROO
 export VERILOG_DEFINES = -DSYNTHESIS -DHRL_BUILD_S
 export SDC_FILE = $(HRL_ROOT)/syn/constraint_s.sdc
 
-# the layout is placed and routed at 256 hits a frame, synthesis alone at full size
+# the layout is placed and routed at 128 hits a frame, synthesis alone at full size
 ifeq ($(HRL_SIZE),layout)
 export VERILOG_DEFINES += -DHRL_LAYOUT
 else ifneq ($(HRL_SIZE),full)

@@ -6,7 +6,8 @@ VVP ?= vvp
 PYTHON ?= python3
 
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_MACRO_MODELS := $(addprefix dv/gls/,fakeram7_2048x39.v fakeram7_128x64.v fakeram7_256x32.v)
+GLS_MACRO_MODELS := $(addprefix dv/gls/,fakeram7_2048x39.v fakeram7_128x64.v fakeram7_256x32.v \
+  fakeram7_64x25.v)
 gls_lower = $(shell echo $(1) | tr FS fs)
 gls_results = build/pnr/$(1)/results/asap7/hrl_$(call gls_lower,$(1))/base
 gls_rtl = $(filter %.sv,$(file < rtl/hrl_$(call gls_lower,$(1)).f))

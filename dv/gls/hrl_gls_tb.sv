@@ -9,7 +9,7 @@ module hrl_gls_tb;
 `endif
   localparam integer MAX_ITEMS = 65536;
   localparam integer MAX_BEATS = 65536;
-  localparam integer LAYOUT_MAX_HITS = 256;
+  localparam integer LAYOUT_MAX_HITS = 128;
   localparam integer RESET_CYCLES = 4;
   localparam integer QUIESCE_CYCLES = 200;
   localparam integer WATCHDOG_CYCLES = 20000;
