@@ -112,14 +112,27 @@ set seconds [string trim [read_text $work_dir/pnr_seconds.txt]]
 set violations [route_violations $log_dir]
 set metrics_text [read_text $log_dir/6_report.json]
 set metrics [expr {$metrics_text eq "" ? {} : [json::json2dict $metrics_text]}]
-set floorplan_text [read_text $log_dir/2_1_floorplan.json]
-set floorplan [expr {$floorplan_text eq "" ? {} : [json::json2dict $floorplan_text]}]
 set area [metric $metrics finish__design__instance__area]
 set macros [metric $metrics finish__design__instance__count__macros]
 
+# standard cells of the synthesized netlist, without its macros
+proc synth_cells {stat_path} {
+  set text [read_text $stat_path]
+  set cells [regexp -all -inline -line {^\s*(\d+)\s+\S+\s+cells$} $text]
+  if {[llength $cells] == 0} {
+    fail "no cell count in $stat_path"
+    return "-"
+  }
+  set count [lindex $cells end]
+  foreach {line macros} [regexp -all -inline -line {^\s*(\d+)\s+\S+\s+fakeram\S*$} $text] {
+    set count [expr {$count - $macros}]
+  }
+  return $count
+}
+
 # The flow counts tap and end cap cells as standard cells, so they are taken out. Fill cells are
-# not in the count. The buffers, inverters and clock tree added by the flow stay in.
-set synth_cells [metric $floorplan floorplan__design__instance__count__stdcell]
+# not in the count. The buffers, inverters, tie cells and clock tree added by the flow stay in.
+set synth_cells [synth_cells $work_dir/reports/asap7/$nickname/base/synth_stat.txt]
 set stdcells [metric $metrics finish__design__instance__count__stdcell]
 set tap_cells [metric $metrics finish__design__instance__count__class:tap_cell]
 set cells [expr {$stdcells eq "-" || $tap_cells eq "-" ? "-" : $stdcells - $tap_cells}]
