@@ -436,7 +436,7 @@ Other runs
      - OpenSTA ``report_power`` on the synthesized netlist of each build with
        activity from the power_low and power_full cases
    * - ``make pnr``
-     - placement and routing of both builds at 256 hits a frame, see Layout
+     - placement and routing of both builds at 128 hits a frame, see Layout
    * - ``make gls``
      - the case smoke on the layout-size netlist of each build in Icarus,
        see Layout
@@ -449,10 +449,22 @@ from the same configuration (``syn/config_f.mk``, ``syn/config_s.mk``) and
 constraints (``syn/constraint_f.sdc``, ``syn/constraint_s.sdc``) that
 ``make synth`` uses. At full size both builds are well over 40,000 cells, so
 the layout is made at a reduced size. The define ``HRL_LAYOUT`` sets frames
-of up to 256 hits (HIT_W = 8) and keeps all 256 channels and 64 bins, so the
-cell banks, the pending registers and the walk keep their full size and only
-the arrays indexed by hit number shrink. The make variable
-``HRL_SIZE=layout`` adds the define. ``make synth`` always runs at full size.
+of up to 128 hits (HIT_W = 7) and keeps all 256 channels and 64 bins. The
+cell banks, the walk's neighbor logic and the channel and bin arithmetic
+keep their full size. The arrays indexed by hit number, the hit numbers and
+counts, and the pending registers with their encoders shrink. The make
+variable ``HRL_SIZE=layout`` adds the define. ``make synth`` always runs at
+full size.
+
+128 hits is the smallest size at which every RAM indexed by hit number is
+still built from macros. At 64 hits the hit tables and commit queue banks are
+64 words deep and become flops, and a commit queue bank of F (64 x 67 bits)
+exceeds the 4,096-bit limit of the flow for a flop array.
+
+``make -C syn pnr-cells`` synthesizes both builds at the layout size with
+every module kept and prints the standard cells and macros of each module,
+summed over its instances. The count is a few percent above that of the flat
+netlist that the layout uses.
 
 The macros are placed automatically with a halo of 5 um at the sides and
 2 um at the top and bottom (``MACRO_PLACE_HALO = 5 2``). The 10 um channels
@@ -486,8 +498,16 @@ parasitics, and prints one row per build and corner.
    * - recov_ps, remov_ps
      - worst recovery and removal slack at the asynchronous reset pins
      - 0 or more
-   * - cells, area_um2, macros
-     - standard cells, total area and macro count from the final report
+   * - synth
+     - standard cells after synthesis
+     - below 40,000
+   * - cells
+     - standard cells of the routed design, including the buffers,
+       inverters, tie cells and clock tree added by the flow, without tap,
+       end cap and fill cells
+     - below 40,000
+   * - area_um2, macros
+     - total area and macro count from the final report
      - printed
    * - flow_s
      - wall time of the flow for the build
@@ -534,9 +554,10 @@ Gate-level test
 run of each build (``1_2_yosys.v`` in ``build/pnr/<build>``), at the layout
 size. The synthesis step is run first if the netlist is missing or older
 than the RTL. ``GLS_STAGE=final`` takes the routed netlist of the last
-``make pnr`` instead. The case has at most a few hits per frame, so its
+``make pnr`` instead, and fails if an RTL file is newer than that netlist.
+The case has at most a few hits per frame, so its
 expected output is the same at both sizes, and the testbench fails on any
-frame with more than 256 hit headers.
+frame with more than 128 hit headers.
 
 The netlist runs in Icarus Verilog with the ASAP7 cell models of the flow
 (``*RVT*.v`` and ``empty.v``) and without delays. The memories use the

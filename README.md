@@ -71,7 +71,8 @@ make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
 make -C syn macros  # macros per shape, both builds and sizes, checked against the flow configs
 make power    # OpenSTA report_power from simulation activity, both builds (outside CI)
-make pnr      # placement and routing of both builds at 256 hits a frame (outside CI)
+make pnr      # placement and routing of both builds at 128 hits a frame (outside CI)
+make -C syn pnr-cells  # standard cells and macros per module at the layout size
 make gls      # gate-level test from X of the layout-size netlists in Icarus (outside CI)
 ```
 
@@ -167,16 +168,35 @@ the leakage of the fakeram Liberty model, which does not depend on load.
 Before the gates, the same target gave 82.9 mW at 10% load and 84.1 mW at full
 load in F.
 
-The layout is made at 256 hits a frame (the define `HRL_LAYOUT`, make variable
-`HRL_SIZE=layout`) with all 256 channels and 64 bins, from the same config and
-SDC as `make synth`, because both builds are over 40,000 cells at full size.
-Only the arrays indexed by hit number shrink, so the cell banks, the pending
-registers and the walk keep their full size. Ports are timed against the
-clock at the reset synchronizer with 30% of the period as the maximum and 0
-as the minimum delay. The fakeram Liberty has no corners, so memory paths use
-the same figures at WC and BC. `make gls` runs the case smoke on the
-synthesized netlist of each build at the layout size, in Icarus, from X, with
-the project's own models of the fakeram macros.
+The layout is made at 128 hits a frame (HIT_W = 7 under the define
+`HRL_LAYOUT`, make variable `HRL_SIZE=layout`) with all 256 channels and 64
+bins, from the same config and SDC as `make synth`, because both builds are
+over 40,000 cells at full size. This is the smallest size at which every RAM
+indexed by hit number is still built from macros. The hits per frame set the
+depth of the hit tables, pointer tables, commit queue, ID stack and its ring,
+record ring, frame queue and payload segments, the width of hit numbers and
+counts, and the width of the pending registers and their encoders, which
+hold 128 bits here against 1,024 at full size. The cell banks, the walk's
+neighbor logic and the channel and bin arithmetic of ingest and emit,
+including the centroid divider, do not depend on it and keep their full
+size. The layout therefore times the loop from a bank's read data through
+the neighbor choice to the next bank access, the bank clock-gate enables and
+the record arithmetic as they are at full size. It does not time the
+full-size pending register and its two-level encoder on the way to the
+walk's choice of the next hit, nor the deeper tiling and wider read
+multiplexers of the full-size RAMs. Only `make synth` times these, with
+ideal clocks. Ports are timed against the clock at the reset synchronizer
+with 30% of the period as the maximum and 0 as the minimum delay. The
+fakeram Liberty has no corners, so memory paths use the same figures at WC
+and BC. `make gls` runs the case smoke on the synthesized netlist of each
+build at the layout size, in Icarus, from X, with the project's own models
+of the fakeram macros.
+
+The layout report counts standard cells after synthesis (synth) and in the
+routed design (cells). The routed count includes the buffers, inverters and
+clock tree that the flow adds, and one tie cell for each unused set pin of
+an asynchronous-reset flop, but no tap, end cap or fill cells. Both counts
+must stay below 40,000.
 
 ## Known issues
 
