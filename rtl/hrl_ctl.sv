@@ -18,6 +18,7 @@ module hrl_ctl
     output logic                                 ctl_ingest_fill_grant,
     input  logic                                 ingest_ctl_fill_done,
     input  fill_summary_t                        ingest_ctl_fill_summary,
+    input  logic          [         NUM_CTX-1:0] ingest_ctl_commit_gate,
 
     // store and pend
     input  logic                   store_ctl_init_busy,
@@ -332,12 +333,13 @@ module hrl_ctl
   end
 
   // RAM clock gates per context
-  // Loaded from the next state, so a gate is open in every cycle in which its context is not
-  // free, the grant cycle of the first cell read included. The INIT writes trail INIT_BUSY by one
-  // cycle, and so does the gate.
+  // The flop covers INIT, scrub and the walk from the offer on, because the prefetch of the entry
+  // row needs the offer. Fill accesses open the gate through the commit request of ingest. The
+  // INIT writes trail INIT_BUSY by one cycle, and so does the gate.
   always_comb begin
     for (int x = 0; x < NUM_CTX; x++) begin
-      store_gate_s0[x] = (ctx_state_s0[x] != CTX_FREE) || store_ctl_init_busy;
+      store_gate_s0[x] = (ctx_state_s0[x] == CTX_SCRUB) || (ctx_state_s0[x] == CTX_READY)
+          || (ctx_state_s0[x] == CTX_WALK) || store_ctl_init_busy;
     end
   end
 
@@ -510,7 +512,7 @@ module hrl_ctl
   assign ctl_store_scrub_ctx = ctl_store_scrub_ctx_s1;
   assign ctl_store_scrub_hits = ctl_store_scrub_hits_s1;
   assign ctl_pend_clear_all = ctl_pend_clear_all_s1;
-  assign ctl_store_gate_en = ctl_store_gate_en_s1;
+  assign ctl_store_gate_en = ctl_store_gate_en_s1 | ingest_ctl_commit_gate;
   assign ctl_walk_frame_valid = ctl_walk_frame_valid_s1;
   assign ctl_walk_frame = ctl_walk_frame_s1;
 

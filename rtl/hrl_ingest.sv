@@ -21,6 +21,7 @@ module hrl_ingest
     input  logic                                 ctl_ingest_fill_grant,
     output logic                                 ingest_ctl_fill_done,
     output fill_summary_t                        ingest_ctl_fill_summary,
+    output logic          [         NUM_CTX-1:0] ingest_ctl_commit_gate,
 
     output logic                    ingest_store_cell_en,
     output logic                    ingest_store_cell_we,
@@ -135,6 +136,7 @@ module hrl_ingest
       .ctl_ingest_fill_grant(ctl_ingest_fill_grant),
       .ingest_ctl_fill_done(ingest_ctl_fill_done),
       .ingest_ctl_fill_summary(ingest_ctl_fill_summary),
+      .ingest_ctl_commit_gate(ingest_ctl_commit_gate),
       .ingest_store_cell_en(ingest_store_cell_en),
       .ingest_store_cell_we(ingest_store_cell_we),
       .ingest_store_cell_ctx(ingest_store_cell_ctx),

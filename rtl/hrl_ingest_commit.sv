@@ -10,10 +10,11 @@ module hrl_ingest_commit
     input  commit_entry_t queue_commit_entry,
     output logic          commit_queue_pop,
 
-    output logic          ingest_ctl_fill_req,
-    input  logic          ctl_ingest_fill_grant,
-    output logic          ingest_ctl_fill_done,
-    output fill_summary_t ingest_ctl_fill_summary,
+    output logic                        ingest_ctl_fill_req,
+    input  logic                        ctl_ingest_fill_grant,
+    output logic                        ingest_ctl_fill_done,
+    output fill_summary_t               ingest_ctl_fill_summary,
+    output logic          [NUM_CTX-1:0] ingest_ctl_commit_gate,
 
     output logic                    ingest_store_cell_en,
     output logic                    ingest_store_cell_we,
@@ -63,6 +64,8 @@ module hrl_ingest_commit
   logic          [CELL_ADDR_W-1:0] addr_c1;
   logic                            collision_c1;
   logic                            cell_write_c1;
+
+  logic          [    NUM_CTX-1:0] commit_gate_c0;
 
   assign head_hit_c0 = queue_commit_entry.hit;
   assign head_summary_c0 = fill_summary_t'(head_hit_c0[SummaryW-1:0]);
@@ -157,6 +160,18 @@ module hrl_ingest_commit
 
   assign ingest_pend_set_en = valid_c1 ? (NUM_CTX'(1) << ctx_c1) : '0;
   assign ingest_pend_set_hit = number_c1;
+
+  // store clock gate request
+  // Every term comes from flops, because the gate enable must settle before the clock reaches the
+  // gate. The grant flop covers the read in the grant cycle.
+  always_comb begin
+    for (int x = 0; x < NUM_CTX; x++) begin
+      commit_gate_c0[x] = (queue_commit_valid && ctx_owned_c0 && (commit_ctx_c0 == 1'(x)))
+          || (valid_c1 && (ctx_c1 == 1'(x)));
+    end
+  end
+
+  assign ingest_ctl_commit_gate = commit_gate_c0;
 
   // pointer table row
   if (HasPayload) begin : g_ptr

@@ -50,6 +50,7 @@ module hrl_top
   logic ctl_ingest_fill_grant;
   logic ingest_ctl_fill_done;
   fill_summary_t ingest_ctl_fill_summary;
+  logic [NUM_CTX-1:0] ingest_ctl_commit_gate;
 
   // commit
   logic ingest_store_cell_en;
@@ -149,6 +150,7 @@ module hrl_top
       .ctl_ingest_fill_grant      (ctl_ingest_fill_grant),
       .ingest_ctl_fill_done       (ingest_ctl_fill_done),
       .ingest_ctl_fill_summary    (ingest_ctl_fill_summary),
+      .ingest_ctl_commit_gate     (ingest_ctl_commit_gate),
       .ingest_store_cell_en       (ingest_store_cell_en),
       .ingest_store_cell_we       (ingest_store_cell_we),
       .ingest_store_cell_ctx      (ingest_store_cell_ctx),
@@ -340,6 +342,7 @@ module hrl_top
       .ctl_ingest_fill_grant      (ctl_ingest_fill_grant),
       .ingest_ctl_fill_done       (ingest_ctl_fill_done),
       .ingest_ctl_fill_summary    (ingest_ctl_fill_summary),
+      .ingest_ctl_commit_gate     (ingest_ctl_commit_gate),
       .store_ctl_init_busy        (store_ctl_init_busy),
       .ctl_store_scrub_start      (ctl_store_scrub_start),
       .ctl_store_scrub_ctx        (ctl_store_scrub_ctx),
