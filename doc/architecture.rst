@@ -827,19 +827,26 @@ addr) may still be decided late in the cycle, because it reaches only the
 macro pins. RAMs of 4,096 bits or less are flops and have no gate.
 
 The cell banks, the hit table and, in F, the pointer table of a frame context
-share one gate enable, ctl_store_gate_en, a flop per context in ``hrl_ctl``
-that is loaded from the context's next state. It is high in every cycle in
-which the context is not free, from the grant cycle, in which ingest reads
-the frame's first cell, through fill, scrub, settle, the prefetch of the entry
-row and the walk, to the release. It is also high during INIT. The macros of a
-held context are clocked in every cycle, and the choice of access, which in
-the walk depends on the previous bank read, stays on en. Each payload segment
-(F) has a gate flop of its own in parse. It is set in the cycle before the
-segment's first write and cleared when the frame that holds the segment has
-left, at the free pulse, so it also covers the last read. The rings, the
-frame queue and the commit queue keep gates that follow their accesses, with
-gate_en equal to en and decoded with the row bits of addr, because every term
-of their enables and addresses comes from pointer and state flops.
+share one gate enable, ctl_store_gate_en. It is the OR of two terms, and the
+choice of access, which in the walk depends on the previous bank read, stays
+on en. The first term is a flop per context in ``hrl_ctl``, loaded from the
+context's next state. It is high while the context scrubs and from the first
+cycle of the walk offer to the release, which covers the prefetch of the entry
+row during the walk of the other context. It is also high during INIT. The
+second term, ingest_ctl_commit_gate, is decoded in ``hrl_ingest_commit`` from
+the head count of the commit queue, the grant flops, the commit context flop
+and the write stage flops. It is high while the queue head holds an entry of
+the frame that owns the context, from the grant cycle on, and while a commit
+write to the context is in its pipeline. The cell read in the grant cycle
+therefore finds the gate open, and a frame that still waits for its context
+opens no gate. A filling context sees a clock edge only around its commits,
+and neither term is high in the settle cycles. Each payload segment (F) has a
+gate flop of its own in parse. It is set in the cycle before the segment's
+first write and cleared when the frame that holds the segment has left, at the
+free pulse, so it also covers the last read. The rings, the frame queue and
+the commit queue keep gates that follow their accesses, with gate_en equal to
+en and decoded with the row bits of addr, because every term of their enables
+and addresses comes from pointer and state flops.
 
 INIT writes the 16 cell banks one cycle behind STATUS.INIT_BUSY, from the
 second cycle after reset to the first cycle after INIT_BUSY falls, because
@@ -870,8 +877,11 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
    * - u_idstore cell banks (16), hit tables (2)
      - ctl_store_gate_en[ctx]
      - 0
-     - one flop per context in hrl_ctl (ctl_store_gate_en_s1), loaded from
-       ctx_state_s0 and store_ctl_init_busy
+     - flops only: one flop per context in hrl_ctl (ctl_store_gate_en_s1),
+       loaded from ctx_state_s0 and store_ctl_init_busy, ORed with
+       ingest_ctl_commit_gate, which is decoded from the commit queue's head
+       count, ctl_ingest_fill_grant_s1 of hrl_ctl and ctx_granted_c0,
+       commit_ctx_c0, valid_c1 and ctx_c1 of hrl_ingest_commit
    * - u_hitbuf pointer tables (2, F)
      - ctl_store_gate_en[ctx]
      - 0

@@ -952,6 +952,12 @@ ingest to ctl
        (F) the payload segments the frame took. dropped is the frame
        record's DROPPED, so for an aborted frame it counts every hit header
        parsed up to the aborting word
+   * - ingest_ctl_commit_gate
+     - [NUM_CTX-1:0]
+     - a commit can access the context's RAMs in this cycle. High while the
+       head of the commit queue is valid and its frame owns the context, from
+       the cycle of ctl_ingest_fill_grant on, and in the cycle of a commit
+       write to the context. Decoded from flops only
 
 ingest_ctl_fill_done is high in the cycle after the frame-end token leaves
 the commit queue. The token needs no cell access and leaves at the earliest
@@ -1096,10 +1102,12 @@ ctl to store and pend
    * - ctl_store_gate_en
      - [NUM_CTX-1:0]
      - clock gate enable of the cell banks, the hit table and (F) the pointer
-       table of a context, a flop. High in every cycle in which the context
-       is not free, from the cycle of ctl_ingest_fill_grant to the cycle of
-       walk_ctl_release, and one cycle behind store_ctl_init_busy. Low while
-       reset is held
+       table of a context, the OR of a flop of ctl and ingest_ctl_commit_gate.
+       The flop is high while the context scrubs, from the first cycle of the
+       offer to the cycle of walk_ctl_release, and one cycle behind
+       store_ctl_init_busy. In fill the gate follows ingest_ctl_commit_gate,
+       so it is low while a filling context waits for input and during the
+       settle cycles. Low while reset is held
    * - ctl_store_scrub_start, ctl_store_scrub_ctx, ctl_store_scrub_hits
      - pulse, logic, [HIT_COUNT_W-1:0]
      - replay hit table rows 0 to hits-1 of the context and clear each
