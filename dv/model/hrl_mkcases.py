@@ -24,12 +24,13 @@ def load_cases():
 
 def write_case(name, function, build, out_dir):
     stim = function(build)
-    epochs = hrl_model.run_model(stim.items, build)
+    model = hrl_model.Model(build).run(stim.items)
     folder = out_dir / name
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "stim.txt").write_text(hrl_model.format_stimulus(stim.items))
-    (folder / "expected.txt").write_text(hrl_model.format_expected(epochs, build))
-    return sum(len(beats) for beats in epochs)
+    (folder / "expected.txt").write_text(hrl_model.format_expected(model.epochs, build))
+    (folder / "frames.txt").write_text(hrl_model.format_frames(model.frames, build))
+    return sum(len(beats) for beats in model.epochs)
 
 
 def main():

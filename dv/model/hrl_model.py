@@ -74,7 +74,7 @@ STATUS_ALWAYS_ZERO = {BUILD_F: 0x0D0, BUILD_S: 0x0F0}
 # these read the same whenever they are read
 STEADY_REGISTERS = {REG_ID, REG_VERSION, REG_CTRL}
 
-RESET_MODES = ("FILL", "EMIT", "WALK", "SCRUB", "INIT")
+RESET_MODES = ("FILL", "EMIT", "WALK", "SCRUB", "INIT", "LAST")
 INIT_CYCLES = 2048
 
 
@@ -243,6 +243,7 @@ class FrameResult:
     format_error: bool = False
     clusters: list = field(default_factory=list)
     committed: int = 0
+    first_stored: int | None = None
 
     @property
     def accepted(self):
@@ -307,6 +308,11 @@ def parse_frame(beats, tbin_shift, ovf_drop, sequence=0):
         bad_header = (fields["reserved"] != 0
                       or fields["channel"] >= NUM_CHANNELS
                       or time_bin >= NUM_BINS)
+
+        # the payload takes the frame from the first header that passes rows 1 to 5, even when
+        # tlast cuts that hit short
+        if not bad_header and result.first_stored is None:
+            result.first_stored = index
 
         sample_count = (count + 3) // 4
         hit_beats = beats[index + 1:index + 1 + sample_count]
@@ -702,6 +708,8 @@ class Model:
             fires = any(result.accepted for result, _ in later)
         elif reset.mode == "SCRUB":
             fires = any(result.abort and result.committed for result, _ in later)
+        elif reset.mode == "LAST":
+            fires = any(end > beats_in for end in self.frame_ends[frames_done:])
         else:
             fires = reset.count < INIT_CYCLES
         if not fires:
@@ -809,6 +817,20 @@ def parse_stimulus(text):
         else:
             raise ValueError(f"unknown stimulus line: {line}")
     return items
+
+
+def format_frames(frames, build):
+    """Input word of each frame that takes its first payload segment, -1 for none or in S."""
+    lines = []
+    for number, results in enumerate(frames):
+        if number:
+            lines.append("P")
+        for result in results:
+            stored = result.first_stored
+            if build != BUILD_F or stored is None:
+                stored = -1
+            lines.append(f"F {stored}")
+    return "\n".join(lines) + "\n"
 
 
 def parse_beats(text):

@@ -441,6 +441,50 @@ def test_status_fixed_bits_under_traffic():
     assert (read.mask, read.expected) == (hrl_model.STATUS_MASK, 0)
 
 
+# first stored word of each frame
+
+def stored_index(words, shift=0):
+    items = [Write(hrl_model.REG_CTRL, shift)] + frame_beats(words)
+    return Model(BUILD_F).run(items).frames[0][0].first_stored
+
+
+def test_first_stored_word():
+    bad_bit = hit_words(5, 5, [1] * 5)
+    bad_bit[0] |= 1 << 30
+    good = hit_words(9, 9, [1])
+    assert stored_index(good + good) == 0
+    assert stored_index([0, 0x0123] + good) == 2
+    assert stored_index(bad_bit + good) == 3
+    assert stored_index(hit_words(5, 64, [1]) + good) == 2
+    assert stored_index(hit_words(5, 64, [1]) + good, shift=1) == 0
+
+    # a hit cut short by tlast still takes a segment, a lone header with tlast does not
+    assert stored_index(bad_bit + hit_words(5, 5, [1] * 12)[:2]) == 3
+    assert stored_index(good + [header(5, 5, 4)]) == 0
+    assert stored_index([0, header(5, 5, 4)]) is None
+
+    # the word that aborts the frame comes first
+    assert stored_index([0x5 << 60] + good) is None
+    assert stored_index([header(5, 5, 0), 0] + good) is None
+    assert stored_index(good + [0x5 << 60]) == 0
+
+
+def test_frames_file():
+    good = hit_words(9, 9, [1])
+    items = (frame_beats([0]) + frame_beats([0] + good) + [hrl_model.Reset("LAST", 3)]
+             + frame_beats(good) + [Epoch()] + frame_beats(good))
+    for build, text in ((BUILD_F, "F -1\nF 1\nF 0\nP\nF 0\n"),
+                        (BUILD_S, "F -1\nF -1\nF -1\nP\nF -1\n")):
+        model = Model(build).run(list(items))
+        assert hrl_model.format_frames(model.frames, build) == text
+
+
+def test_last_reset_needs_a_later_frame():
+    items = frame_beats([0]) + [hrl_model.Reset("LAST", 0), Epoch()]
+    with pytest.raises(ValueError, match="cannot fire"):
+        Model(BUILD_F).run(items)
+
+
 # label check
 
 def test_label_check_accepts_and_rejects():
