@@ -17,6 +17,21 @@ module hrl_tb #(
   localparam int unsigned INIT_LENGTH = 2048;
   localparam int unsigned INIT_READ_LEAD = 16;
 
+  // busy bits of STATUS against the port events of each frame, from the specification
+  localparam int unsigned STATUS_EMIT_BUSY = 3;
+  localparam int unsigned STATUS_PAYLOAD_BUSY = 5;
+  localparam logic [31:0] STATUS_ZERO_BITS = 32'h0000_00D0;
+  localparam longint PAYLOAD_RISE_CYCLES = 2;
+  localparam longint EMIT_RISE_CYCLES = 12;
+  localparam longint BUSY_HOLD_CYCLES = 1;
+
+  // background STATUS reads, in runs of back-to-back transfers
+  localparam int unsigned STATUS_GAP_MIN = 20;
+  localparam int unsigned STATUS_GAP_MAX = 400;
+  localparam int unsigned STATUS_RUN_MAX = 8;
+  localparam int unsigned STATUS_EDGE_RUN = 9;
+  localparam int unsigned STATUS_FRAME_RUN_MAX = 64;
+
   // A one-sample header with tlast, offered from the fall of rst_n to the first edge after it
   // rises. It fails the run if it is ever taken.
   localparam logic [63:0] RESET_PROBE_WORD = 64'h1000_0000_0100_0000;
@@ -40,7 +55,8 @@ module hrl_tb #(
     TRIGGER_EMIT,
     TRIGGER_WALK,
     TRIGGER_SCRUB,
-    TRIGGER_INIT
+    TRIGGER_INIT,
+    TRIGGER_LAST
   } trigger_e;
 
   typedef struct {
@@ -156,6 +172,9 @@ module hrl_tb #(
   trigger_e                    trigger_mode;
   int unsigned                 trigger_count;
   int unsigned                 trigger_in_base;
+  int unsigned                 trigger_tlast_base;
+  longint unsigned             trigger_tlast_cycle;
+  int unsigned                 in_tlasts = 0;
   int unsigned                 trigger_out_base;
 
   // throughput window opened by a T line
@@ -194,6 +213,29 @@ module hrl_tb #(
   int                          out_epoch_written = 0;
   int                          out_index = 0;
   int                          out_frames = 0;
+
+  // frame events of this epoch for the busy bits, -1 until seen
+  int                          frame_stored_word                   [$];
+  int                          frame_epoch_start                   [$];
+  longint                      busy_header                         [$];
+  longint                      busy_tlast                          [$];
+  longint                      busy_first_beat                     [$];
+  longint                      busy_last_beat                      [$];
+  int                          busy_epoch = 0;
+  int                          busy_in_frame = 0;
+  int                          busy_in_word = 0;
+  int                          busy_out_frame = 0;
+  int                          busy_oldest = 0;
+
+  // status poller
+  bit                          status_polling = 0;
+  int unsigned                 status_random_state = 32'h2545_F491;
+  int unsigned                 status_run_due = 0;
+  int                          status_frame_run = -1;
+  longint unsigned             status_reads = 0;
+  longint unsigned             status_reads_emit = 0;
+  longint unsigned             status_reads_payload = 0;
+  longint unsigned             status_edge_reads                   [7];
 
   function automatic void fail(input string reason);
     $display("FAIL %s: %s", case_name, reason);
@@ -250,6 +292,7 @@ module hrl_tb #(
             "WALK":  item.trigger = TRIGGER_WALK;
             "SCRUB": item.trigger = TRIGGER_SCRUB;
             "INIT":  item.trigger = TRIGGER_INIT;
+            "LAST":  item.trigger = TRIGGER_LAST;
             default: fail($sformatf("stim line %0d: reset mode %s", line_number, mode));
           endcase
         end
@@ -317,6 +360,31 @@ module hrl_tb #(
     $fclose(fd);
   endfunction
 
+  function automatic void read_frames(input string path);
+    int fd;
+    int line_number = 0;
+    string text;
+    int stored;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    frame_epoch_start.push_back(0);
+    forever begin
+      if ($fgets(text, fd) == 0) break;
+      line_number++;
+      if (text.len() == 0 || text[0] == "#" || text[0] == "\n" || text[0] == " ") continue;
+      case (text[0])
+        "F": begin
+          if ($sscanf(text, "F %d", stored) != 1) fail($sformatf("frames line %0d", line_number));
+          frame_stored_word.push_back(stored);
+        end
+        "P": frame_epoch_start.push_back(frame_stored_word.size());
+        default: fail($sformatf("frames line %0d: unknown item", line_number));
+      endcase
+    end
+    frame_epoch_start.push_back(frame_stored_word.size());
+    $fclose(fd);
+  endfunction
+
   function automatic int expected_beats(input int epoch);
     if (epoch + 1 >= expected_epoch_start.size()) return 0;
     return expected_epoch_start[epoch+1] - expected_epoch_start[epoch];
@@ -339,6 +407,7 @@ module hrl_tb #(
   logic             seen_in_valid;
   logic             seen_in_last;
   logic             seen_out_beat;
+  logic             seen_out_valid;
   logic             seen_m_ready;
   logic [OUT_W-1:0] seen_m_data;
   logic             seen_m_last;
@@ -362,6 +431,7 @@ module hrl_tb #(
     seen_in_valid = s_axis_tvalid;
     seen_in_last  = s_axis_tlast;
     seen_out_beat = !seen_in_reset && m_axis_tvalid && m_axis_tready;
+    seen_out_valid = !seen_in_reset && m_axis_tvalid;
     seen_m_ready  = m_axis_tready;
     seen_m_data   = m_axis_tdata;
     seen_m_last   = m_axis_tlast;
@@ -379,6 +449,7 @@ module hrl_tb #(
     if (cycle == 1) begin
       seen_in_beat  = 1'b0;
       seen_out_beat = 1'b0;
+      seen_out_valid = 1'b0;
       seen_apb_done = 1'b0;
       seen_reset_handshake = 1'b0;
     end
@@ -396,11 +467,15 @@ module hrl_tb #(
     if (seen_in_beat) begin
       in_beats++;
       last_activity_cycle = cycle;
+      if (seen_in_last) begin
+        in_tlasts++;
+        if (in_tlasts == trigger_tlast_base + 1) trigger_tlast_cycle = cycle;
+      end
     end
 
     if (rate_open) count_rate_cycle();
 
-    if (seen_apb_done && !polling) last_activity_cycle = cycle;
+    if (seen_apb_done && !polling && !status_polling) last_activity_cycle = cycle;
 
     if (out_epoch_written != out_epoch) begin
       $fdisplay(out_fd, "P");
@@ -436,6 +511,10 @@ module hrl_tb #(
       out_index++;
       if (seen_m_last) out_frames++;
     end
+
+    if (!seen_in_reset) track_busy_events();
+    if (seen_apb_done && !seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2])
+      check_status_read(seen_prdata);
 
     // a long stall now and then fills the payload slots and emission buffers
     if (stall_left == 0 && stall_burst != 0 && !shaped && $urandom_range(999) == 0)
@@ -548,6 +627,158 @@ module hrl_tb #(
     end
   endfunction
 
+  // The poller draws from its own generator, so that its reads leave the traffic of a case as it
+  // was drawn before.
+  function automatic int unsigned status_random(input int unsigned range);
+    status_random_state ^= status_random_state << 13;
+    status_random_state ^= status_random_state >> 17;
+    status_random_state ^= status_random_state << 5;
+    return status_random_state % range;
+  endfunction
+
+  // busy bits
+  function automatic int stored_word(input int frame);
+    int index = frame_epoch_start[busy_epoch] + frame;
+    if (busy_epoch + 1 >= frame_epoch_start.size() || index >= frame_epoch_start[busy_epoch+1])
+      fail($sformatf("epoch %0d: frame %0d is not in frames.txt", busy_epoch, frame));
+    return frame_stored_word[index];
+  endfunction
+
+  function automatic void start_busy_epoch();
+    busy_epoch++;
+    busy_header.delete();
+    busy_tlast.delete();
+    busy_first_beat.delete();
+    busy_last_beat.delete();
+    busy_in_frame = 0;
+    busy_in_word = 0;
+    busy_out_frame = 0;
+    busy_oldest = 0;
+    status_frame_run = -1;
+  endfunction
+
+  function automatic void track_busy_events();
+    if (seen_in_beat) begin
+      if (busy_in_word == 0) begin
+        busy_header.push_back(-1);
+        busy_tlast.push_back(-1);
+        busy_first_beat.push_back(-1);
+        busy_last_beat.push_back(-1);
+      end
+      if (busy_in_word == stored_word(busy_in_frame)) busy_header[busy_in_frame] = longint'(cycle);
+      busy_in_word++;
+      if (seen_in_last) begin
+        busy_tlast[busy_in_frame] = longint'(cycle);
+        busy_in_frame++;
+        busy_in_word = 0;
+        if (status_random(4) == 0) status_run_due = STATUS_EDGE_RUN;
+      end
+    end
+
+    if (busy_out_frame >= busy_tlast.size()) return;
+    if (seen_out_valid && busy_first_beat[busy_out_frame] < 0) begin
+      busy_first_beat[busy_out_frame] = longint'(cycle);
+      if (status_frame_run < 0 && status_random(10) == 0) status_frame_run = busy_out_frame;
+    end
+    if (seen_out_beat && seen_m_last) begin
+      busy_last_beat[busy_out_frame] = longint'(cycle);
+      busy_out_frame++;
+      if (status_random(4) == 0) status_run_due = STATUS_EDGE_RUN;
+    end
+  endfunction
+
+  function automatic string busy_events(input int frame);
+    if (frame < 0 || frame >= busy_tlast.size()) return "";
+    return $sformatf(
+        " [frame %0d: header %0d tlast %0d first beat %0d last beat %0d]",
+        frame,
+        busy_header[frame],
+        busy_tlast[frame],
+        busy_first_beat[frame],
+        busy_last_beat[frame]
+    );
+  endfunction
+
+  // Each read is checked in the cycle of its access phase. An event not seen yet lies after that
+  // cycle, which is all that the rules need.
+  function automatic void check_status_read(input logic [31:0] value);
+    longint now = longint'(cycle);
+    bit payload_busy = 1'b0;
+    bit emit_high = 1'b0;
+    bit emit_low = 1'b1;
+    bit emit_busy;
+    int payload_frame = -1;
+    int emit_frame = -1;
+    string newest;
+    status_reads++;
+    if (value[STATUS_EMIT_BUSY] === 1'b1) status_reads_emit++;
+    if (value[STATUS_PAYLOAD_BUSY] === 1'b1) status_reads_payload++;
+
+    for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
+      if (busy_header[frame] >= 0) begin
+        if (now == busy_header[frame] + PAYLOAD_RISE_CYCLES - 1) status_edge_reads[0]++;
+        if (now == busy_header[frame] + PAYLOAD_RISE_CYCLES) status_edge_reads[1]++;
+      end
+      if (busy_tlast[frame] >= 0) begin
+        if (now == busy_tlast[frame] + EMIT_RISE_CYCLES - 1) status_edge_reads[2]++;
+        if (now == busy_tlast[frame] + EMIT_RISE_CYCLES) status_edge_reads[3]++;
+      end
+      if (busy_first_beat[frame] == now) status_edge_reads[4]++;
+      if (busy_last_beat[frame] >= 0) begin
+        if (now == busy_last_beat[frame] + BUSY_HOLD_CYCLES) status_edge_reads[5]++;
+        if (now == busy_last_beat[frame] + BUSY_HOLD_CYCLES + 1) status_edge_reads[6]++;
+      end
+    end
+
+    // frames whose windows have closed stay closed
+    while (busy_oldest < busy_last_beat.size() && busy_last_beat[busy_oldest] >= 0
+           && now > busy_last_beat[busy_oldest] + BUSY_HOLD_CYCLES) begin
+      busy_oldest++;
+    end
+
+    for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
+      if (busy_header[frame] >= 0 && now >= busy_header[frame] + PAYLOAD_RISE_CYCLES
+          && payload_frame < 0)
+        payload_frame = frame;
+      if (busy_first_beat[frame] >= 0 && now >= busy_first_beat[frame] && !emit_high) begin
+        emit_high  = 1'b1;
+        emit_frame = frame;
+      end
+      if (busy_tlast[frame] >= 0 && now >= busy_tlast[frame] + EMIT_RISE_CYCLES && emit_low) begin
+        emit_low = 1'b0;
+        if (!emit_high) emit_frame = frame;
+      end
+    end
+    payload_busy = BUILD == BUILD_F && payload_frame >= 0;
+    emit_busy = value[STATUS_EMIT_BUSY] === 1'b1;
+    if (emit_frame < 0) emit_frame = busy_oldest;
+    if (payload_frame < 0) payload_frame = busy_oldest;
+    newest = busy_events(busy_tlast.size() - 1);
+
+    if (value[STATUS_PAYLOAD_BUSY] !== payload_busy)
+      fail($sformatf(
+           "STATUS %h in cycle %0d: PAYLOAD_BUSY %b, expected %b%s%s",
+           value,
+           now,
+           value[STATUS_PAYLOAD_BUSY],
+           payload_busy,
+           busy_events(payload_frame),
+           newest
+           ));
+    if (emit_high && !emit_busy || emit_low && emit_busy)
+      fail($sformatf(
+           "STATUS %h in cycle %0d: EMIT_BUSY %b, expected %b%s%s",
+           value,
+           now,
+           emit_busy,
+           emit_high,
+           busy_events(emit_frame),
+           newest
+           ));
+    if ((value & STATUS_ZERO_BITS) !== '0)
+      fail($sformatf("STATUS %h in cycle %0d: a reserved bit is set", value, now));
+  endfunction
+
   // apb master, shared by the sequencer and the reset controller
   task automatic apb_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
                               input logic [31:0] wdata, input logic [3:0] strb,
@@ -651,7 +882,10 @@ module hrl_tb #(
     s_axis_tvalid = 1'b1;
     s_axis_tdata  = RESET_PROBE_WORD;
     s_axis_tlast  = 1'b1;
-    if (new_epoch) out_epoch++;
+    if (new_epoch) begin
+      out_epoch++;
+      start_busy_epoch();
+    end
     repeat (hold_cycles) @(posedge clk);
     #(CLOCK_PERIOD / 4);
     rst_n = 1'b1;
@@ -711,6 +945,64 @@ module hrl_tb #(
     polling = 1'b0;
   endtask
 
+  // back-to-back STATUS reads, one every two cycles, given up at a reset
+  task automatic status_run(input int unsigned reads, input int follow_frame);
+    int unsigned generation = resets_fired;
+    int unsigned after_last = 0;
+    apb_lock = 1'b1;
+    status_polling = 1'b1;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= REG_STATUS;
+    pwdata <= status_random_state;
+    pstrb <= 4'h0;
+    pprot <= 3'(status_random(8));
+    for (int unsigned read = 0; read < reads; read++) begin
+      @(posedge clk);
+      if (resets_fired != generation) break;
+      penable <= 1'b1;
+      do @(posedge clk); while (!seen_pready && resets_fired == generation);
+      if (resets_fired != generation) break;
+      penable <= 1'b0;
+
+      // follow an output frame to two reads past its last beat
+      if (follow_frame >= 0 && reads < STATUS_FRAME_RUN_MAX) begin
+        if (busy_out_frame <= follow_frame) reads++;
+        else if (after_last < 2) begin
+          after_last++;
+          reads++;
+        end
+      end
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    if (resets_fired == generation) @(posedge clk);
+    status_polling = 1'b0;
+    apb_lock = 1'b0;
+  endtask
+
+  // Runs start at random times, after some input and output frame ends, and at the first beat of
+  // some output frames, which they follow to its end. So reads land on both edges of the windows.
+  initial begin : status_poller
+    int unsigned countdown;
+    int follow_frame;
+    forever begin
+      countdown = STATUS_GAP_MIN + status_random(STATUS_GAP_MAX - STATUS_GAP_MIN + 1);
+      status_run_due = 0;
+      do begin
+        @(edge_counted);
+        countdown--;
+      end while (countdown != 0 && status_run_due == 0 && status_frame_run < 0);
+      if (finished || cut || apb_lock || release_edges <= INIT_LENGTH + 1) continue;
+      follow_frame = status_frame_run;
+      status_frame_run = -1;
+      if (follow_frame >= 0) status_run(2, follow_frame);
+      else if (status_run_due != 0) status_run(status_run_due, -1);
+      else status_run(1 + status_random(STATUS_RUN_MAX), -1);
+    end
+  end
+
   initial begin : reset_controller
     rst_n = 1'b1;
     cut   = 1'b1;
@@ -722,6 +1014,10 @@ module hrl_tb #(
         TRIGGER_FILL: wait (in_beats - trigger_in_base >= trigger_count);
         TRIGGER_EMIT: wait (out_beats - trigger_out_base >= trigger_count);
         TRIGGER_INIT: wait (cycle - reset_release_cycle >= longint'(trigger_count));
+        TRIGGER_LAST: begin
+          wait (in_tlasts > trigger_tlast_base);
+          wait (cycle >= trigger_tlast_cycle + longint'(trigger_count));
+        end
         TRIGGER_WALK: begin
           wait (in_beats - trigger_in_base >= trigger_count);
           poll_status(8);
@@ -784,6 +1080,7 @@ module hrl_tb #(
         trigger_mode = item.trigger;
         trigger_count = item.count;
         trigger_in_base = in_beats;
+        trigger_tlast_base = in_tlasts;
         trigger_out_base = out_beats;
         trigger_armed = 1'b1;
       end
@@ -853,6 +1150,7 @@ module hrl_tb #(
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
+    status_random_state = seed * 32'h9E37_79B9 | 32'h1;
 
     s_axis_tvalid = 1'b0;
     s_axis_tdata  = '0;
@@ -869,6 +1167,7 @@ module hrl_tb #(
     if (out_fd == 0) fail($sformatf("cannot write %s", out_path));
     read_stim({case_dir, "/stim.txt"});
     read_expected({case_dir, "/expected.txt"});
+    read_frames({case_dir, "/frames.txt"});
 
     wait_out_of_reset();
     generation = resets_fired;
@@ -911,6 +1210,12 @@ module hrl_tb #(
         case_name, resets_fired + 1, words_in_sync_cycle, init_ends, init_end_reads);
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
+    $display(
+        "status %s: %0d reads, %0d with EMIT_BUSY, %0d with PAYLOAD_BUSY, on the edges: header+%0d %0d, header+%0d %0d, tlast+%0d %0d, tlast+%0d %0d, first beat %0d, last beat+%0d %0d, last beat+%0d %0d",
+        case_name, status_reads, status_reads_emit, status_reads_payload, PAYLOAD_RISE_CYCLES - 1,
+        status_edge_reads[0], PAYLOAD_RISE_CYCLES, status_edge_reads[1], EMIT_RISE_CYCLES - 1,
+        status_edge_reads[2], EMIT_RISE_CYCLES, status_edge_reads[3], status_edge_reads[4],
+        BUSY_HOLD_CYCLES, status_edge_reads[5], BUSY_HOLD_CYCLES + 1, status_edge_reads[6]);
     finished = 1'b1;
     $fclose(out_fd);
     $display("PASS %s", case_name);
