@@ -30,6 +30,12 @@ traffic shape.
      - content
    * - smoke
      - a track, a 2x2 block with a collision, a null frame
+   * - record_mix
+     - a multi-hit cluster with fractional centroids as the first record after
+       reset, singletons at the grid corners, blocks, rings, branches,
+       turn-backs, zero and full-scale charge, a collision hit taken first,
+       dropped hits and a frame at TBIN_SHIFT 1, all within the layout size.
+       ``make gls`` runs it with smoke in both builds
    * - random_mix
      - 40 frames of 1 to 1,024 hits back to back, with a TBIN_SHIFT change,
        so both contexts, the commit queue, the emission rings and several
@@ -67,6 +73,19 @@ traffic shape.
    * - reset_fill, reset_walk, reset_emit, reset_init, reset_scrub
      - reset in each state under traffic, then normal frames. reset_init
        resets twice inside INIT
+   * - reset_prefetch
+     - a reset in each of the 17 cycles around the cycle in which the last
+       walk slot of an eight-hit frame reads the entry of the next frame,
+       with the frames in either context. Every epoch starts with one-hit
+       frames of two and eight words at full rate, so the first word is
+       accepted in the first cycle after INIT
+   * - walk_handover
+     - a six-hit frame followed at full rate by a five-hit frame whose fill
+       ends from four cycles before to five cycles after the release of the
+       first, so the second walk starts through the prefetch in the release
+       cycle or from idle in a later cycle, in either context. Then one-hit
+       frames at the rate of the two contexts, so each fill starts in the
+       cycle after the release of the frame two before it
    * - throughput_s, throughput_f
      - input acceptance at full load against the rates of the
        specification
@@ -131,6 +150,18 @@ INIT.
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
 and each unbranched component leaves as exactly one cluster.
+
+In every case the testbench also reads STATUS in the background, in runs of
+back-to-back reads one every two cycles. A run starts at random every 20 to
+400 cycles, after a quarter of the input and output frame ends, and at the
+first beat of one output frame in ten, which it follows to two reads past the
+frame's last beat. The testbench stamps the events H(k), T(k), F(k) and L(k)
+of the interface specification (section Busy bits) for every frame, taking
+from the model the input word of each frame that is stored first
+(``frames.txt`` of the case), and checks EMIT_BUSY, PAYLOAD_BUSY and the
+reserved bits of every STATUS read against the rules of that section,
+whichever process made the read. Each case prints a ``status`` line with the
+number of reads and the reads that fell on each edge of the busy windows.
 
 Reset edges
 -----------

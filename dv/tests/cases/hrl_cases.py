@@ -60,6 +60,44 @@ def smoke(build):
 
 
 @case
+def record_mix(build):
+    rng = random.Random(27)
+    stim = Stimulus()
+
+    # the first record after reset is a multi-hit cluster with fractional centroids
+    track = frames.diagonal_track(150, 40, 6)
+    hits = make_hits(rng, [(20, 5), (200, 10), (255, 63)] + track[1:])
+    stim.frame(frame_of(hits + [make_hit(rng, track[0])]))
+
+    stim.frame(frame_of(make_hits(rng, [(0, 0), (3, 60), (90, 33), (254, 1), (128, 62)])))
+    cells = (frames.block(30, 50) + [(31, 51)] + frames.ring(100, 20, 2)
+             + frames.y_branch(180, 30, 2, 2) + frames.turn_back(60, 5, 4, 3))
+    stim.frame(frame_of(make_hits(rng, cells)))
+
+    # zero and full-scale charge
+    zero = [frames.InputHit(channel=c, raw_time=b, samples=[0] * 5)
+            for c, b in frames.straight_track(70, 8, 3)]
+    full = [frames.InputHit(channel=c, raw_time=b, samples=[0xFFFF] * 28)
+            for c, b in frames.diagonal_track(240, 50, 3)]
+    stim.frame(frame_of(zero + full))
+    stim.frame(null_frame())
+
+    # a collision hit as the first entry, then dropped hits
+    stim.frame(frame_of([make_hit(rng, cell) for cell in [(10, 10), (11, 10), (10, 10)]]))
+    hits = make_hits(rng, frames.straight_track(40, 20, 4))
+    hits.insert(2, frames.with_reserved_bit(make_hit(rng, (45, 20)), 30))
+    hits.append(frames.late_bin_hit(rng))
+    stim.frame(frame_of(hits))
+
+    stim.frame(normal_frame(rng, 60))
+    stim.write(REG_CTRL, 1)
+    stim.frame(normal_frame(rng, 20, shift=1))
+    stim.write(REG_CTRL, 0)
+    check_registers(stim)
+    return stim
+
+
+@case
 def random_mix(build):
     rng = random.Random(2)
     stim = Stimulus()
