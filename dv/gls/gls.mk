@@ -1,5 +1,5 @@
 GLS_ROOT := build/gls
-GLS_CASE ?= smoke
+GLS_CASES ?= smoke record_mix
 GLS_STAGE ?= synth
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -38,12 +38,14 @@ gls-F gls-S: gls-%:
 	  test -z "$$stale" || { echo "$(call gls_netlist,$*) is older than $$stale, run make pnr"; exit 1; }
 	rm -rf $(GLS_ROOT)/$*
 	mkdir -p $(GLS_ROOT)/$*
-	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(GLS_ROOT)/$*/cases $(GLS_CASE)
+	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(GLS_ROOT)/$*/cases $(GLS_CASES)
 	$(IVERILOG) -g2012 $(if $(filter S,$*),-DHRL_BUILD_S) -s hrl_gls_tb -o $(GLS_ROOT)/$*/gls.vvp \
 	  dv/gls/hrl_gls_tb.sv $(GLS_MACRO_MODELS) $(call gls_netlist,$*) \
 	  $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v > $(GLS_ROOT)/$*/compile.log 2>&1 || \
 	  { tail -n 20 $(GLS_ROOT)/$*/compile.log; exit 1; }
-	$(VVP) -n $(GLS_ROOT)/$*/gls.vvp +case=$(GLS_ROOT)/$*/cases/$(GLS_CASE) \
-	  > $(GLS_ROOT)/$*/sim.log 2>&1 || true
-	@tail -n 3 $(GLS_ROOT)/$*/sim.log
-	@grep -q '^PASS gls' $(GLS_ROOT)/$*/sim.log && ! grep -q '^FAIL' $(GLS_ROOT)/$*/sim.log
+	@failed=0; for case in $(GLS_CASES); do \
+	  log=$(GLS_ROOT)/$*/$$case.log; \
+	  $(VVP) -n $(GLS_ROOT)/$*/gls.vvp +case=$(GLS_ROOT)/$*/cases/$$case > $$log 2>&1 || true; \
+	  echo "gls $* $$case:"; tail -n 3 $$log; \
+	  grep -q '^PASS gls' $$log && ! grep -q '^FAIL' $$log || failed=1; \
+	done; exit $$failed

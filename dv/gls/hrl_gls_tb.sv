@@ -13,6 +13,7 @@ module hrl_gls_tb;
   localparam integer RESET_CYCLES = 4;
   localparam integer QUIESCE_CYCLES = 200;
   localparam integer WATCHDOG_CYCLES = 20000;
+  localparam integer UNKNOWN_LINES = 200;
   localparam [11:0] REG_LAST = 12'h034;
 
   // inputs change well inside the input delay budget and outputs are sampled once settled
@@ -72,16 +73,16 @@ module hrl_gls_tb;
   );
 
   // case contents
-  reg     [      2:0] item_kind         [0:MAX_ITEMS-1];
-  reg     [     63:0] item_data         [0:MAX_ITEMS-1];
-  reg                 item_last         [0:MAX_ITEMS-1];
-  reg     [     11:0] item_addr         [0:MAX_ITEMS-1];
-  reg     [     31:0] item_value        [0:MAX_ITEMS-1];
-  reg     [     31:0] item_mask         [0:MAX_ITEMS-1];
-  reg     [      3:0] item_strb         [0:MAX_ITEMS-1];
-  integer             item_line         [0:MAX_ITEMS-1];
-  reg     [OUT_W-1:0] expected_data     [0:MAX_BEATS-1];
-  reg                 expected_last     [0:MAX_BEATS-1];
+  reg     [      2:0] item_kind          [0:MAX_ITEMS-1];
+  reg     [     63:0] item_data          [0:MAX_ITEMS-1];
+  reg                 item_last          [0:MAX_ITEMS-1];
+  reg     [     11:0] item_addr          [0:MAX_ITEMS-1];
+  reg     [     31:0] item_value         [0:MAX_ITEMS-1];
+  reg     [     31:0] item_mask          [0:MAX_ITEMS-1];
+  reg     [      3:0] item_strb          [0:MAX_ITEMS-1];
+  integer             item_line          [0:MAX_ITEMS-1];
+  reg     [OUT_W-1:0] expected_data      [0:MAX_BEATS-1];
+  reg                 expected_last      [0:MAX_BEATS-1];
   integer             item_count = 0;
   integer             beat_count = 0;
 
@@ -93,6 +94,10 @@ module hrl_gls_tb;
   integer             out_index = 0;
   reg                 checking = 1'b0;
   reg                 finished = 1'b0;
+  integer             unknown_cycles = 0;
+  integer             unknown_lines = 0;
+  reg                 data_wrong;
+  reg                 last_wrong;
 
   // port values just before a rising edge
   reg                 seen_s_ready;
@@ -255,6 +260,54 @@ module hrl_gls_tb;
     forever #(CLOCK_PERIOD / 2) clk = ~clk;
   end
 
+  // unknown outputs
+  function [63:0] unknown_bits(input [63:0] value);
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        unknown_bits[bit_index] = value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1;
+      end
+    end
+  endfunction
+
+  function known_mismatch(input [63:0] seen, input [63:0] expected);
+    begin
+      known_mismatch = (|(seen ^ expected)) === 1'b1;
+    end
+  endfunction
+
+  // Unknown bits are listed with their cycle and the run goes on, so that one run shows them all.
+  // The test fails at the end.
+  task note_unknown(input [8*16-1:0] name, input [63:0] bits);
+    begin
+      if (unknown_lines < UNKNOWN_LINES)
+        $display("unknown %0s bits %h cycle %0d beat %0d", name, bits, cycle, out_index);
+      unknown_lines = unknown_lines + 1;
+    end
+  endtask
+
+  task check_known;
+    reg [63:0] stream_bits;
+    reg [63:0] data_bits;
+    reg [63:0] apb_bits;
+    reg [63:0] read_bits;
+    begin
+      stream_bits = unknown_bits({61'd0, s_axis_tready, m_axis_tvalid, m_axis_tlast});
+      apb_bits = unknown_bits({62'd0, pready, pslverr});
+      data_bits = m_axis_tvalid === 1'b1 ? unknown_bits(m_axis_tdata) : 64'd0;
+      read_bits = psel && penable && !pwrite && pready === 1'b1 ? unknown_bits(prdata) : 64'd0;
+      if (stream_bits[2]) note_unknown("s_axis_tready", 64'd1);
+      if (stream_bits[1]) note_unknown("m_axis_tvalid", 64'd1);
+      if (stream_bits[0]) note_unknown("m_axis_tlast", 64'd1);
+      if (apb_bits[1]) note_unknown("pready", 64'd1);
+      if (apb_bits[0]) note_unknown("pslverr", 64'd1);
+      if (data_bits != 64'd0) note_unknown("m_axis_tdata", data_bits);
+      if (read_bits != 64'd0) note_unknown("prdata", read_bits);
+      if ((stream_bits | apb_bits | data_bits | read_bits) != 64'd0)
+        unknown_cycles = unknown_cycles + 1;
+    end
+  endtask
+
   // sample and check just before each rising edge
   always @(posedge clk) begin
     #(CLOCK_PERIOD - SAMPLE_LEAD);
@@ -265,15 +318,12 @@ module hrl_gls_tb;
     seen_pready  = pready;
     seen_prdata  = prdata;
     seen_pslverr = pslverr;
-    if (checking && (^{s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr} === 1'bx))
+    if (checking) check_known;
+
+    // no port offers or accepts a transfer in reset
+    if (rst_n === 1'b0 && {s_axis_tready, m_axis_tvalid, pready} !== 3'b000)
       fail($sformatf(
-           "control output unknown: tready %b tvalid %b tlast %b pready %b pslverr %b",
-           s_axis_tready,
-           m_axis_tvalid,
-           m_axis_tlast,
-           pready,
-           pslverr
-           ));
+           "tready, tvalid and pready in reset: %b", {s_axis_tready, m_axis_tvalid, pready}));
   end
 
   // output monitor and backpressure
@@ -284,7 +334,9 @@ module hrl_gls_tb;
       last_activity = cycle;
       if (out_index >= beat_count)
         fail($sformatf("unexpected beat %0d: %h last %b", out_index, seen_m_data, seen_m_last));
-      if (seen_m_data !== expected_data[out_index] || seen_m_last !== expected_last[out_index])
+      data_wrong = known_mismatch(seen_m_data, expected_data[out_index]);
+      last_wrong = known_mismatch(seen_m_last, expected_last[out_index]);
+      if (data_wrong || last_wrong)
         fail($sformatf(
              "beat %0d: expected %h last %b, seen %h last %b",
              out_index,
@@ -421,6 +473,7 @@ module hrl_gls_tb;
     while (out_index < beat_count) next_cycle;
     repeat (QUIESCE_CYCLES) next_cycle;
     finished = 1'b1;
+    if (unknown_cycles != 0) fail($sformatf("unknown output bits in %0d cycles", unknown_cycles));
     $display("PASS gls: %0d input frames, %0d output beats, %0d cycles", in_frames, out_index,
              cycle);
     $finish;
