@@ -76,16 +76,16 @@ traffic shape.
    * - reset_prefetch
      - a reset in each of the 17 cycles around the cycle in which the last
        walk slot of an eight-hit frame reads the entry of the next frame,
-       with the frames in either context. Every epoch starts with one-hit
-       frames of two and eight words at full rate, so the first word is
-       accepted in the first cycle after INIT
+       with the frames in either context. Every epoch starts with a one-hit
+       frame at full rate, so its first word is accepted in the first cycle
+       after INIT
    * - walk_handover
-     - a six-hit frame followed at full rate by a five-hit frame whose fill
-       ends from four cycles before to five cycles after the release of the
-       first, so the second walk starts through the prefetch in the release
-       cycle or from idle in a later cycle, in either context. Then one-hit
-       frames at the rate of the two contexts, so each fill starts in the
-       cycle after the release of the frame two before it
+     - a six-hit frame followed at full rate by a five-hit frame that is
+       ready for its walk from four cycles before to five cycles after the
+       release of the first, so the second walk starts through the prefetch
+       in the release cycle or from idle in a later cycle, in either context.
+       Then one-hit frames at the rate of the two contexts, so each fill
+       starts in the cycle after the release of the frame two before it
    * - throughput_s, throughput_f
      - input acceptance at full load against the rates of the
        specification
@@ -153,15 +153,16 @@ and each unbranched component leaves as exactly one cluster.
 
 In every case the testbench also reads STATUS in the background, in runs of
 back-to-back reads one every two cycles. A run starts at random every 20 to
-400 cycles, after a quarter of the input and output frame ends, and at the
-first beat of one output frame in ten, which it follows to two reads past the
-frame's last beat. The testbench stamps the events H(k), T(k), F(k) and L(k)
-of the interface specification (section Busy bits) for every frame, taking
-from the model the input word of each frame that is stored first
-(``frames.txt`` of the case), and checks EMIT_BUSY, PAYLOAD_BUSY and the
-reserved bits of every STATUS read against the rules of that section,
-whichever process made the read. Each case prints a ``status`` line with the
-number of reads and the reads that fell on each edge of the busy windows.
+400 cycles, at the first word of a quarter of the input frames, after a
+quarter of the input and output frame ends, and at the first beat of one
+output frame in ten, which it follows to two reads past the frame's last beat.
+The testbench stamps the events H(k), T(k), F(k) and L(k) of the interface
+specification (section Busy bits) for every frame, taking from the model the
+input word of each frame that is stored first (``frames.txt`` of the case),
+and checks EMIT_BUSY, PAYLOAD_BUSY and the reserved bits of every STATUS read
+against the rules of that section, whichever process made the read. Each case
+prints a ``status`` line with the number of reads and the reads that fell on
+each edge of the busy windows.
 
 Reset edges
 -----------

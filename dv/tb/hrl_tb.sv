@@ -206,6 +206,7 @@ module hrl_tb #(
   int                          in_epoch = 0;
   int                          in_frames = 0;
   int                          in_beats_epoch = 0;
+  bit                          in_frame_open = 0;
   int                          stim_line = 0;
 
   // monitor progress
@@ -710,6 +711,8 @@ module hrl_tb #(
     int payload_frame = -1;
     int emit_frame = -1;
     string newest;
+    string payload_text;
+    string emit_text;
     status_reads++;
     if (value[STATUS_EMIT_BUSY] === 1'b1) status_reads_emit++;
     if (value[STATUS_PAYLOAD_BUSY] === 1'b1) status_reads_payload++;
@@ -754,26 +757,28 @@ module hrl_tb #(
     if (emit_frame < 0) emit_frame = busy_oldest;
     if (payload_frame < 0) payload_frame = busy_oldest;
     newest = busy_events(busy_tlast.size() - 1);
+    if (payload_frame == busy_tlast.size() - 1) payload_text = newest;
+    else payload_text = {busy_events(payload_frame), newest};
+    if (emit_frame == busy_tlast.size() - 1) emit_text = newest;
+    else emit_text = {busy_events(emit_frame), newest};
 
     if (value[STATUS_PAYLOAD_BUSY] !== payload_busy)
       fail($sformatf(
-           "STATUS %h in cycle %0d: PAYLOAD_BUSY %b, expected %b%s%s",
+           "STATUS %h in cycle %0d: PAYLOAD_BUSY %b, expected %b%s",
            value,
            now,
            value[STATUS_PAYLOAD_BUSY],
            payload_busy,
-           busy_events(payload_frame),
-           newest
+           payload_text
            ));
     if (emit_high && !emit_busy || emit_low && emit_busy)
       fail($sformatf(
-           "STATUS %h in cycle %0d: EMIT_BUSY %b, expected %b%s%s",
+           "STATUS %h in cycle %0d: EMIT_BUSY %b, expected %b%s",
            value,
            now,
            emit_busy,
            emit_high,
-           busy_events(emit_frame),
-           newest
+           emit_text
            ));
     if ((value & STATUS_ZERO_BITS) !== '0)
       fail($sformatf("STATUS %h in cycle %0d: a reserved bit is set", value, now));
@@ -857,6 +862,9 @@ module hrl_tb #(
       if (epoch_cut(generation)) return;
       gap = chance(gap_percent);
     end
+    // a run now and then from the first word of a frame, to catch the rise of PAYLOAD_BUSY
+    if (!in_frame_open && status_random(4) == 0) status_run_due = STATUS_EDGE_RUN;
+    in_frame_open = !last;
     s_axis_tvalid <= 1'b1;
     s_axis_tdata  <= data;
     s_axis_tlast  <= last;
@@ -1191,6 +1199,7 @@ module hrl_tb #(
           fail($sformatf("stim line %0d: T window cut by a reset", stim[i].line));
         if (rate_open) fail($sformatf("stim line %0d: M window cut by a reset", stim[i].line));
         in_beats_epoch = 0;
+        in_frame_open = 0;
       end else if (!epoch_cut(generation)) begin
         run_item(stim[i], generation);
       end
