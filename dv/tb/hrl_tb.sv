@@ -990,8 +990,9 @@ module hrl_tb #(
     apb_lock = 1'b0;
   endtask
 
-  // Runs start at random times, after some input and output frame ends, and at the first beat of
-  // some output frames, which they follow to its end. So reads land on both edges of the windows.
+  // Runs start at random times, at the first word of some input frames, after some frame ends and
+  // at the first beat of some output frames, which they follow to the end, so that reads land on
+  // both edges of every busy window.
   initial begin : status_poller
     int unsigned countdown;
     int follow_frame;

@@ -43,9 +43,9 @@ def walk_handover(build):
     stim.frames(one_hit_pair(rng))
     stim.quiesce()
 
-    # Frame B arrives right behind frame A, with a word count that moves the end of its fill
-    # across the release of A. Its walk then starts in the release cycle of A, through the
-    # prefetch, or in one of the cycles after it from idle.
+    # The second frame arrives right behind the first, with a word count that moves the end of
+    # its fill across the release of the first. Its walk then starts in that release cycle,
+    # through the prefetch, or in one of the cycles after it from idle.
     gaps = set()
     for flip in (False, True):
         if flip:
