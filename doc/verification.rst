@@ -583,12 +583,12 @@ change with the corner.
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gls`` runs the case ``smoke`` on the synthesized netlist of the layout
-run of each build (``1_2_yosys.v`` in ``build/pnr/<build>``), at the layout
+``make gls`` runs the cases ``smoke`` and ``record_mix`` on the synthesized
+netlist of the layout run of each build (``1_2_yosys.v`` in ``build/pnr/<build>``), at the layout
 size. The synthesis step is run first if the netlist is missing or older
 than the RTL. ``GLS_STAGE=final`` takes the routed netlist of the last
 ``make pnr`` instead, and fails if an RTL file is newer than that netlist.
-The case has at most a few hits per frame, so its
+The cases have at most 60 hits per frame, so their
 expected output is the same at both sizes, and the testbench fails on any
 frame with more than 128 hit headers.
 
@@ -604,8 +604,11 @@ Every flop and memory word starts unknown and rst_n starts unknown, then is
 held low for four cycles. The testbench ``dv/gls/hrl_gls_tb.sv`` drives the
 case's input words with random gaps and its APB accesses, applies random
 output backpressure, compares every output beat and register read with the
-model's files, and checks from the first cycle after reset release that
-s_axis_tready, m_axis_tvalid, m_axis_tlast, pready and pslverr are never
-unknown. Inputs change 0.1 ns after the rising edge and outputs are sampled
+model's files, and checks that s_axis_tready, m_axis_tvalid and pready are
+low while rst_n is low. From the first cycle after reset release it lists
+every unknown bit of s_axis_tready, m_axis_tvalid, m_axis_tlast, pready and
+pslverr, of m_axis_tdata in every cycle with m_axis_tvalid high and of prdata
+in the access phase of every read, with its cycle, and fails at the end if
+there is any. Inputs change 0.1 ns after the rising edge and outputs are sampled
 0.05 ns before it. The test prints PASS or FAIL, and the make target fails
 unless the log holds PASS and no FAIL.
