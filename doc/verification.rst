@@ -30,6 +30,12 @@ traffic shape.
      - content
    * - smoke
      - a track, a 2x2 block with a collision, a null frame
+   * - record_mix
+     - a multi-hit cluster with fractional centroids as the first record after
+       reset, singletons at the grid corners, blocks, rings, branches,
+       turn-backs, zero and full-scale charge, a collision hit taken first,
+       dropped hits and a frame at TBIN_SHIFT 1, all within the layout size.
+       ``make gls`` runs it with smoke in both builds
    * - random_mix
      - 40 frames of 1 to 1,024 hits back to back, with a TBIN_SHIFT change,
        so both contexts, the commit queue, the emission rings and several
@@ -67,6 +73,19 @@ traffic shape.
    * - reset_fill, reset_walk, reset_emit, reset_init, reset_scrub
      - reset in each state under traffic, then normal frames. reset_init
        resets twice inside INIT
+   * - reset_prefetch
+     - a reset in each of the 17 cycles around the cycle in which the last
+       walk slot of an eight-hit frame reads the entry of the next frame,
+       with the frames in either context. Every epoch starts with a one-hit
+       frame at full rate, so its first word is accepted in the first cycle
+       after INIT
+   * - walk_handover
+     - a six-hit frame followed at full rate by a five-hit frame that is
+       ready for its walk from four cycles before to five cycles after the
+       release of the first, so the second walk starts through the prefetch
+       in the release cycle or from idle in a later cycle, in either context.
+       Then one-hit frames at the rate of the two contexts, so each fill
+       starts in the cycle after the release of the frame two before it
    * - throughput_s, throughput_f
      - input acceptance at full load against the rates of the
        specification
@@ -131,6 +150,19 @@ INIT.
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
 and each unbranched component leaves as exactly one cluster.
+
+In every case the testbench also reads STATUS in the background, in runs of
+back-to-back reads one every two cycles. A run starts at random every 20 to
+400 cycles, at the first word of a quarter of the input frames, after a
+quarter of the input and output frame ends, and at the first beat of one
+output frame in ten, which it follows to two reads past the frame's last beat.
+The testbench stamps the events H(k), T(k), F(k) and L(k) of the interface
+specification (section Busy bits) for every frame, taking from the model the
+input word of each frame that is stored first (``frames.txt`` of the case),
+and checks EMIT_BUSY, PAYLOAD_BUSY and the reserved bits of every STATUS read
+against the rules of that section, whichever process made the read. Each case
+prints a ``status`` line with the number of reads and the reads that fell on
+each edge of the busy windows.
 
 Reset edges
 -----------
@@ -551,12 +583,12 @@ change with the corner.
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gls`` runs the case ``smoke`` on the synthesized netlist of the layout
-run of each build (``1_2_yosys.v`` in ``build/pnr/<build>``), at the layout
+``make gls`` runs the cases ``smoke`` and ``record_mix`` on the synthesized
+netlist of the layout run of each build (``1_2_yosys.v`` in ``build/pnr/<build>``), at the layout
 size. The synthesis step is run first if the netlist is missing or older
 than the RTL. ``GLS_STAGE=final`` takes the routed netlist of the last
 ``make pnr`` instead, and fails if an RTL file is newer than that netlist.
-The case has at most a few hits per frame, so its
+The cases have at most 60 hits per frame, so their
 expected output is the same at both sizes, and the testbench fails on any
 frame with more than 128 hit headers.
 
@@ -572,8 +604,11 @@ Every flop and memory word starts unknown and rst_n starts unknown, then is
 held low for four cycles. The testbench ``dv/gls/hrl_gls_tb.sv`` drives the
 case's input words with random gaps and its APB accesses, applies random
 output backpressure, compares every output beat and register read with the
-model's files, and checks from the first cycle after reset release that
-s_axis_tready, m_axis_tvalid, m_axis_tlast, pready and pslverr are never
-unknown. Inputs change 0.1 ns after the rising edge and outputs are sampled
+model's files, and checks that s_axis_tready, m_axis_tvalid and pready are
+low while rst_n is low. From the first cycle after reset release it lists
+every unknown bit of s_axis_tready, m_axis_tvalid, m_axis_tlast, pready and
+pslverr, of m_axis_tdata in every cycle with m_axis_tvalid high and of prdata
+in the access phase of every read, with its cycle, and fails at the end if
+there is any. Inputs change 0.1 ns after the rising edge and outputs are sampled
 0.05 ns before it. The test prints PASS or FAIL, and the make target fails
 unless the log holds PASS and no FAIL.
