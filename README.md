@@ -41,17 +41,20 @@ because its layouts do not yet meet the sign-off rules (see known issues).
   unbranched components leave as one cluster, and an ID stack that turns the
   walk order into end-to-end order.
 - Cluster records with charge, peak, extents, flags and charge-weighted
-  centroids from a pipelined divider. Frame records with sequence number,
+  centroids from a pipelined divider that takes a pair of dividends every
+  four cycles. Frame records with sequence number,
   counts and flags.
 - Input held back only by the output, the walk and the two frame contexts,
   for any sequence of frame sizes. A commit queue of 2,048 entries holds a
   whole frame while its context is still walked, the ID stack and record
   rings are shared by consecutive frames, and the F payload is a ring of 12
   segments of 2,048 words.
-- Every memory macro row sits behind a clock gate whose enable comes from
-  flops. A frame context's RAMs and a payload segment are clocked while they
-  hold a frame, the ring RAMs only when accessed, so an idle context, a free
-  payload segment or an unused ring part sees no clock edge.
+- Every RAM is built from the fakeram7 shape that fits it best, and every
+  macro row sits behind a clock gate whose enable comes from flops. A frame
+  context's RAMs are clocked around its commits and through its walk, a
+  payload segment while it holds a frame and the ring RAMs only when
+  accessed, so an idle context, a free payload segment or an unused ring part
+  sees no clock edge.
 - APB4 registers: identification, control, status, counters and drain
   measurement. The C header is `sw/hrl_tce_regs.h`.
 
@@ -74,6 +77,7 @@ make -C syn macros  # macros per shape, both builds and sizes, checked against t
 make power    # OpenSTA report_power from simulation activity, both builds (outside CI)
 make pnr      # placement and routing of both builds at 128 hits a frame (outside CI)
 make -C syn pnr-cells  # standard cells and macros per module at the layout size
+make -C syn gate-audit # no clock-gate enable depends on RAM read data, both builds
 make gls      # gate-level test from X of the layout-size netlists in Icarus (outside CI)
 ```
 
