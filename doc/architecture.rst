@@ -612,8 +612,8 @@ The halo keeps many small macros from being preferred to one large one. A
 cell bank of 2,048 x 11 fits eight fakeram7_256x32 of 2,809 um2 in all or one
 fakeram7_2048x39 of 3,387 um2, but with the halo the eight cost 6,757 um2
 and the one 5,174 um2. Flops are never chosen at full or layout size,
-because even the smallest array (the layout pointer table, 256 x 17) costs
-2,611 um2 in flops against 845 um2 for one fakeram7_256x32.
+because even the smallest array (the layout pointer table, 128 x 16) costs
+1,229 um2 in flops against 462 um2 for two fakeram7_64x25.
 
 The tables give the choice for every RAM of the block. Instances are named
 from ``hrl_top``, the number in parentheses is the number of copies, and the
@@ -690,7 +690,7 @@ Full size (default defines):
      - 8
      - 27,096
      - 82.1%
-   * - ``u_emit.u_frames.u_ram``
+   * - ``u_emit.u_frames.g_bank[0].u_bank``
      - 4,096 x 65
      - fakeram7_2048x39
      - 2 x 2
@@ -712,7 +712,7 @@ Full size (default defines):
      - 106,392
      - 54.6%
 
-Layout size (``HRL_LAYOUT``, 256 hits a frame):
+Layout size (``HRL_LAYOUT``, 128 hits a frame):
 
 .. list-table::
    :header-rows: 1
@@ -725,82 +725,82 @@ Layout size (``HRL_LAYOUT``, 256 hits a frame):
      - macro area (um2)
      - bits used
    * - ``u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
-     - 2,048 x 9
+     - 2,048 x 8
      - fakeram7_2048x39
      - 1 x 1
      - 16
      - 54,192
-     - 23.1%
+     - 20.5%
    * - ``u_idstore.g_ctx[*].u_hit_table`` (2)
-     - 256 x 52
+     - 128 x 52
      - fakeram7_128x64
-     - 2 x 1
-     - 4
-     - 1,445
+     - 1 x 1
+     - 2
+     - 722
      - 81.2%
    * - ``g_hitbuf.u_hitbuf.g_ctx[*].u_ptr_table`` (2, F)
+     - 128 x 16
+     - fakeram7_64x25
+     - 2 x 1
+     - 4
+     - 315
+     - 64.0%
+   * - ``g_hitbuf.u_hitbuf.g_segment[*].u_segment`` (12, F)
+     - 256 x 64
+     - fakeram7_128x64
+     - 2 x 1
+     - 24
+     - 8,668
+     - 100.0%
+   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, F)
+     - 128 x 68
+     - fakeram7_128x64
+     - 1 x 2
+     - 4
+     - 1,445
+     - 53.1%
+   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, S)
+     - 128 x 52
+     - fakeram7_128x64
+     - 1 x 1
+     - 2
+     - 722
+     - 81.2%
+   * - ``u_emit.g_idstack.g_bank[*].u_idstack`` (4, F)
      - 256 x 17
      - fakeram7_256x32
      - 1 x 1
-     - 2
-     - 702
-     - 53.1%
-   * - ``g_hitbuf.u_hitbuf.g_segment[*].u_segment`` (12, F)
-     - 512 x 64
-     - fakeram7_128x64
-     - 4 x 1
-     - 48
-     - 17,335
-     - 100.0%
-   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, F)
-     - 256 x 69
-     - fakeram7_256x32
-     - 1 x 3
-     - 6
-     - 2,107
-     - 71.9%
-   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, S)
-     - 256 x 52
-     - fakeram7_128x64
-     - 2 x 1
      - 4
-     - 1,445
-     - 81.2%
-   * - ``u_emit.g_idstack.g_bank[*].u_idstack`` (4, F)
-     - 512 x 18
-     - fakeram7_256x32
-     - 2 x 1
-     - 8
-     - 2,809
-     - 56.2%
+     - 1,404
+     - 53.1%
    * - ``u_emit.u_record``
-     - 1,024 x 128
+     - 512 x 128
      - fakeram7_128x64
-     - 8 x 2
-     - 16
-     - 5,778
-     - 100.0%
-   * - ``u_emit.u_frames.u_ram``
-     - 1,024 x 61
-     - fakeram7_128x64
-     - 8 x 1
+     - 4 x 2
      - 8
      - 2,889
-     - 95.3%
+     - 100.0%
+   * - ``u_emit.u_frames.g_bank[0].u_bank``
+     - 512 x 59
+     - fakeram7_128x64
+     - 4 x 1
+     - 4
+     - 1,445
+     - 92.2%
    * - total F
      -
-     - 16 of 2048x39, 76 of 128x64, 16 of 256x32
+     - 16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25
      -
-     - 108
-     - 87,257
-     - 48.7%
+     - 66
+     - 71,079
+     - 36.5%
    * - total S
      -
-     - 16 of 2048x39, 32 of 128x64
+     - 16 of 2048x39, 16 of 128x64
      -
-     - 48
-     - 65,749
-     - 35.2%
+     - 32
+     - 59,970
+     - 27.3%
 
 The cell banks stay on fakeram7_2048x39 at both sizes and use less than a
 third of its bits, because every smaller shape needs eight macros or more
