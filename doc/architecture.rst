@@ -824,7 +824,7 @@ macros behind it. Every gate enable (gate_en of the wrapper) is therefore a
 flop or logic of flops, and no gate enable depends on the read data of a RAM
 in the same cycle or on logic decided from it. The access itself (en, we and
 addr) may still be decided late in the cycle, because it reaches only the
-macro pins. RAMs of 4,096 bits or less are flops and have no gate.
+macro pins. RAMs of at most 64 words are flops and have no gate.
 
 The cell banks, the hit table and, in F, the pointer table of a frame context
 share one gate enable, ctl_store_gate_en. It is the OR of two terms, and the
@@ -858,7 +858,7 @@ flops on the free-running clock, so no consumer depends on a macro output
 between clock edges.
 
 Clock gates
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 Every ``hrl_clkgate`` of the block is listed below with the source of its
 enable. "Flops only" means that the enable and, where GATE_BY_ADDR is 1, the

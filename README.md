@@ -159,19 +159,24 @@ and alternating sizes.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
 enables and clock gates themselves, over every register bit that the RTL
-declares: 10,254 in F and 8,777 in S. A Yosys synthesis at full size
-(`synth -flatten`, then `stat`) keeps 9,881 and 8,174 flops of them. The others
-are constant or unused in their build, for example the committed field of the
-parse summaries or, in S, the payload pointers of the parse pipeline.
-Synthesis slack is taken after synthesis with ideal clocks and without the
-reset-synchronizer paths, which are timed only once the reset tree is
-buffered. Every macro row sits behind its own clock gate. The synthesis, power
-and layout figures were measured while each gate was opened only in a cycle in
-which its row was read or written (0.93 and 0.45 macro rows clocked per cycle
-at 10% load, 7.92 and 4.09 at full load). Most of the macro power was then
-the leakage of the fakeram Liberty model, which does not depend on load.
-Before the gates, the same target gave 82.9 mW at 10% load and 84.1 mW at full
-load in F.
+declares: 9,069 in F and 7,576 in S. Synthesis at full size (`make synth`)
+keeps 8,925 and 7,200 flops of them. The others are constant or unused in
+their build, for example the committed field of the parse summaries or, in
+S, the payload pointers of the parse pipeline. Synthesis slack is taken after
+synthesis with ideal clocks and without the reset-synchronizer paths, which
+are timed only once the reset tree is buffered.
+
+Every macro row sits behind its own clock gate, whose enable comes from flops
+(`make -C syn gate-audit`). A frame context's cell banks, hit table and
+pointer table are clocked around each of its commits and through its walk, a
+payload segment while it holds a frame, and the ring and queue RAMs only in a
+cycle in which they are accessed. Before this revision the gates of the
+context RAMs followed each access, which gave 0.93 macro clock enables per
+cycle at 10% load and 7.92 at full load in F, and 13.3 and 23.0 mW. That
+enable was decoded from the walk's neighbor choice, which depends on the
+previous bank read, and missed setup after clock tree synthesis (see known
+issues). Most of the macro power at 10% load is the leakage of the fakeram
+Liberty models, which does not depend on load.
 
 The layout is made at 128 hits a frame (HIT_W = 7 under the define
 `HRL_LAYOUT`, make variable `HRL_SIZE=layout`) with all 256 channels and 64
@@ -193,9 +198,10 @@ multiplexers of the full-size RAMs. Only `make synth` times these, with
 ideal clocks. Ports are timed against the clock at the reset synchronizer
 with 30% of the period as the maximum and 0 as the minimum delay. The
 fakeram Liberty has no corners, so memory paths use the same figures at WC
-and BC. `make gls` runs the case smoke on the synthesized netlist of each
-build at the layout size, in Icarus, from X, with the project's own models
-of the fakeram macros.
+and BC. `make gls` runs the cases smoke and record_mix on the synthesized
+netlist of each build at the layout size, in Icarus, from X, with the
+project's own models of the fakeram macros, and fails on any unknown bit of
+an output that the specification defines in that cycle.
 
 The layout report counts standard cells after synthesis (synth) and in the
 routed design (cells). The routed count includes the buffers, inverters and
