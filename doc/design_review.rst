@@ -251,12 +251,16 @@ reset and a TBIN_SHIFT write in mid-frame.
      - low
      - A layout of a unit without the reset synchronizer has no pin to time
        its ports against.
-     - Open. Every layout of this revision holds the whole block.
+     - Open. Every layout of this revision holds the whole block, so no
+       layout needs another reference yet.
      - none yet
    * - R4-6
      - low
      - With the plan's own figures the layout size was still above 40,000
        cells.
-     - The layout size is chosen from the per-module cell count, and the
-       layout report fails a layout of 40,000 cells or more.
+     - The layout size is 128 hits a frame, chosen from the per-module cell
+       count, and the layout report fails a layout of 40,000 cells or more.
+       S is 33,243 cells at that size. F is 44,782, because most of its
+       cells do not depend on the hits per frame, so F is open until it is
+       laid out unit by unit.
      - make -C syn pnr-cells, make pnr

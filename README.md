@@ -109,25 +109,29 @@ measured it.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 183 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches | all pass | `make test` |
-| drain of a frame of n hits, every topology | 5n + 1 cycles | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
+| top-level cases against the model, both builds | 195 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches | all pass | `make test` |
+| drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| enabled-flop fraction at 10% input load | 4.29% (F), 3.49% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 10.13% (F), 8.50% (S) | for comparison | `make test` (power_full) |
+| STATUS busy bits under traffic | 697,505 STATUS reads in the 96 runs, each checked against the port-event rules of the specification, no mismatch | no mismatch | `make test` |
+| enabled-flop fraction at 10% input load | 4.85% (F), 4.04% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 11.44% (F), 9.83% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
-| macro rows clocked per cycle | 14.38 of 66 (F), 11.02 of 36 (S) at 10% load; 26.16 (F), 19.23 (S) at full load | no edge to a RAM that no frame holds (bound assertions) | `make test` (power_low, power_full) |
-| line and branch coverage, both builds | 100.0% of 331 line points, 99.8% of 556 branch points (F and S merged), every cover point hit | 90% | `make coverage` |
+| macro clock enables per cycle | 5.56 of 104 macros (F), 2.62 of 60 (S) at 10% load; 39.29 (F), 27.33 (S) at full load | no edge to a RAM that no frame holds, a gate open in every cycle with an access (bound assertions) | `make test` (power_low, power_full) |
+| clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
+| line and branch coverage, both builds | 99.4% of 346 line points, 99.6% of 564 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
+| walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the context RAM gates held open; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | frame order, tlast, output hold and frame done proved unbounded (3-induction, build F); hit and cluster order bounded to 15 cycles only, see known issues | each hit once, end-to-end order, frames in order | `make formal` |
-| synthesis, F, full size | 71,989 cells, 66 fakeram7_2048x39 macros, 230,862 um2, worst setup slack +412 ps | 2,083 ps at the slow corner | `make synth` |
-| synthesis, S, full size | 61,834 cells, 36 macros, 128,862 um2, worst setup slack +421 ps | 2,083 ps at the slow corner | `make synth` |
-| power, F, slow corner, 480 MHz | 13.3 mW at 10% load, 23.0 mW at full load; macros 71.5% and 77.6% of it (8.5 mW of macro leakage) | printed | `make power` |
-| power, S, slow corner, 480 MHz | 8.0 mW at 10% load, 12.6 mW at full load; macros 63.0% and 68.3% of it (4.6 mW of macro leakage) | printed | `make power` |
-| layout, F, 256 hits a frame | not routed. Best of two runs: after clock tree synthesis, worst setup slack +0.4 ps and hold +0.2 ps at WC on the RTL before the rate change; −124 ps setup (135 end points) and 61 hold violations on this RTL. See known issues | routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
-| layout, S, 256 hits a frame | not routed (detailed routing did not finish in the session). After global routing on this RTL: worst setup slack +19.3 ps at WC, no setup or hold violation, 30 macros. See known issues | routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
-| gate-level test from X, layout-size netlist | PASS in both builds (case smoke, 61 and 28 output beats) | PASS, control outputs known from the first cycle after reset | `make gls` |
+| macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
+| macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
+| synthesis, F, full size | 68,238 cells, 104 macros, 213,192 um2, worst setup slack +408.1 ps | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S, full size | 58,109 cells, 60 macros, 112,357 um2, worst setup slack +371.9 ps | 2,083 ps at the slow corner | `make synth` |
+| power, F, slow corner, 480 MHz | 23.5 mW at 10% load, 69.2 mW at full load; macros 85.5% and 92.8% of it (13.4 mW of macro leakage) | printed | `make power` |
+| power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
+| layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after global routing at WC worst setup slack +100.2 ps and hold +50.5 ps, no violation; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
+| layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; macro placement ran for more than 30 minutes at 15 GB and was stopped | as for S | `make pnr` |
+| gate-level test from X, layout-size netlist | PASS in both builds, cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit, on the revision before the layout size and the context gate changed; not rerun on this revision | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output over frames 10 to 209 as the
@@ -211,32 +215,42 @@ must stay below 40,000.
 
 ## Known issues
 
-- `make pnr` has not produced a routed layout of either build. Two runs were
-  made at 256 hits a frame. The first, on the RTL before the rate change,
-  stopped in routing because detailed routing of one build needs about 18 GB
-  and the two builds ran at once (the target now runs them one after the
-  other). The second, on this RTL, reached detailed routing in S (worst setup
-  slack +19.3 ps at WC after global routing, no setup or hold violation) and
-  was stopped at 30% of the first routing pass, at 19.8 GB, to leave memory
-  for the test run; F was stopped after clock tree synthesis. Router DRC, hold
-  after routing and the BC corner are therefore not measured, and the
-  gate-level test has run on the synthesized netlist only, not on a routed
-  one.
-- F misses timing after clock tree synthesis at 256 hits a frame: worst setup
-  slack −124 ps (period 2,207 ps) and 61 hold violations at WC. The worst path
-  runs from a cell-bank read-data flop through the walk's neighbour choice to
-  the enable of the clock gate in front of the next bank's macro, which must
-  arrive before the clock reaches the gate, earlier than the macro's own
-  clock. The bank gates of a context are now opened by a flop for as long as
-  the context holds a frame, which removes that path, but neither build has
-  been synthesized or laid out again since.
-- The synthesis, power and layout figures above predate the frame-context and
-  payload gates that are opened for a whole frame. Macro clock power rises
-  with them, because a held context's banks and a held payload segment see an
-  edge in every cycle, and has not been measured with `make power`.
-- At 256 hits a frame F is 52,063 cells after synthesis and S 42,232, so the
-  reduced size does not bring either build under 40,000 cells. Layout unit by
-  unit was not tried.
+- Neither build has a routed layout, so this revision is a release
+  candidate. This was the first attempt at 128 hits a frame with the
+  flop-driven gates and the fitted macros, on the revision before the context
+  gate was narrowed. S (33,243 standard cells) reached detailed routing with
+  positive setup and hold slack at WC after global routing, but the router
+  held 17.6 GB and had finished 30% of its first pass after 31 minutes, so it
+  was stopped to leave memory for the CI run. F is 44,782 standard cells after
+  synthesis at 128 hits, so it misses the 40,000-cell limit even before
+  layout, and its macro placement did not finish in 30 minutes. The cells
+  outside the hit-number arrays (the divider, the walk, the emit stack and
+  FIFOs, parse and ctl, about 30,000 in F) do not shrink with the hits per
+  frame, so F needs a layout unit by unit. The run time and peak memory of
+  each S stage (`make -C syn pnr-stages-S`) were: synthesis 3:34 and 0.4 GB,
+  floorplan and macro placement 7:18 and 0.5 GB, placement 16:15 and 1.5 GB,
+  clock tree 2:29 and 1.2 GB, global routing 9:14 and 2.4 GB, detailed
+  routing 30:44 when stopped and 17.6 GB.
+- No layout holds the critical loop at full size. At 128 hits a frame the
+  pending registers and their encoders are 128 bits wide, so the loop from a
+  bank read through the encoder candidate to the walk's next-hit choice is
+  timed at 1,024 bits only by `make synth`, with ideal clocks. A layout of
+  hrl_walk, hrl_idstore and both hrl_pend at full size (about 25,000 cells)
+  needs a module that holds them and a port reference other than the reset
+  synchronizer (design review R4-5). Neither exists.
+- Macro clock power rose with the clock-gate rule. A context's eight banks,
+  hit table and pointer table are clocked in every cycle of its walk,
+  although a slot of five cycles reads at most seven bank words and one row
+  of each table, and a held payload segment in every cycle. At full load F
+  takes 69.2 mW against 23.0 mW before, and 39.29 macro clock enables per
+  cycle against 7.92. Gating each RAM by the walk slot's phase flops and the
+  current hit's channel parity, which are known a cycle ahead, would recover
+  most of it. The larger number of smaller macros also raised the fakeram
+  leakage from 8.5 to 13.4 mW in F.
+- The gate enable of the context RAMs is the OR of a ctl flop and a commit
+  request decoded from ingest flops. The path is timed by `make synth` only,
+  and the walk proof holds the gate open, so the gate logic is checked by the
+  bound assertions in simulation alone.
 - The order of a frame's hits and clusters at the emit output is checked
   formally only by bounded model checking, 15 cycles from reset (make formal,
   emit task cluster). That reaches the first hit words of the first frame, but
@@ -257,20 +271,28 @@ must stay below 40,000.
   the cover that runs a watched frame to its frame record (emit task
   cover_frame, 12 minutes) run with make formal-emit-full, not in CI.
 - The cell banks use 11 of the 39 bits of their fakeram7_2048x39 macros
-  (9 at the layout size), because every smaller shape needs at least eight
+  (8 at the layout size), because every smaller shape needs at least eight
   macros for 2,048 words and costs more once the placement halo is counted.
-  They hold a quarter of the macro area in F and half of it in S.
-- The emit accumulators (moment sums and cluster charge) have no reset. A
-  gate-level run from X on an earlier netlist showed an unknown centroid bit
-  from X pessimism in Icarus; the current netlists pass.
+  They hold a quarter of the macro area in F and half of it in S at full
+  size.
 - s_axis_tready falls up to four entries before the commit queue is full,
   because the ready flop reserves room for two words of two entries each and
   ignores a pop in the same cycle. No rate case is affected.
-- The power checker counts every declared register bit, 373 more than
-  synthesis keeps in F and 603 more in S, so the enabled-flop fraction it
-  prints is low by about 4% (F) and 7% (S) of its value. The widths follow the
+- The power checker counts every declared register bit, 144 more than
+  synthesis keeps in F and 376 more in S, so the enabled-flop fraction it
+  prints is low by about 2% (F) and 5% (S) of its value. The widths follow the
   declarations, but a register added to the RTL must still be added to the
   checker with its enable.
-- STATUS.EMIT_BUSY and STATUS.PAYLOAD_BUSY are compared with the model only at
-  idle. Under traffic only the bits that the specification fixes at zero are
-  checked.
+- Between 12 cycles after a frame's input tlast and its first output beat the
+  specification lets STATUS.EMIT_BUSY read either value, because the start of
+  the walk is not seen at the ports. A late rise inside that window cannot be
+  caught by the testbench.
+- The gate-level test from X has not run on this revision's layout-size
+  netlist (128 hits a frame, narrowed context gate). Its last pass was on the
+  revision before, at 256 hits a frame.
+- The half-hour aim for `.ci/run` is not shown. On a clean clone with an
+  empty HOME it passed in 31 minutes (1,873 s), run with JOBS=4 on this
+  8-core machine while a layout used six cores. It has not been timed on an
+  idle machine. Coverage is now taken from the runs of `make test`, each
+  mutant is built once for its own test, and the proofs run beside the other
+  targets.
