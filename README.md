@@ -207,6 +207,35 @@ netlist of each build at the layout size, in Icarus, from X, with the
 project's own models of the fakeram macros, and fails on any unknown bit of
 an output that the specification defines in that cycle.
 
+Standard cells per module at the layout size, from a synthesis that keeps
+every module (`make -C syn pnr-cells`). The count is somewhat above that of
+the flat netlist that the layout uses (44,782 in F and 33,243 in S). hrl_ram_sp
+holds the read multiplexer and hold register of each RAM.
+
+| module | instances (F) | cells, F | cells, S |
+|---|---|---|---|
+| hrl_ram_sp | 40 | 7,886 | 3,044 |
+| hrl_emit_stack | 1 | 5,357 | 4,883 |
+| hrl_emit_fifo | 4 | 5,345 | 5,060 |
+| hrl_emit_div | 1 | 5,239 | 5,239 |
+| hrl_walk | 1 | 3,850 | 3,732 |
+| hrl_ingest_parse | 1 | 3,831 | 3,084 |
+| hrl_hitbuf | 1 | 2,764 | - |
+| hrl_ram_fifo | 2 | 1,812 | 1,517 |
+| hrl_ctl | 1 | 1,632 | 1,582 |
+| hrl_ctl_regs | 1 | 1,598 | 1,708 |
+| hrl_idstore | 1 | 1,591 | 1,591 |
+| hrl_pend | 2 | 1,458 | 1,458 |
+| hrl_emit_read | 1 | 1,412 | 903 |
+| hrl_pend_enc | 2 | 1,098 | 1,098 |
+| hrl_ingest_commit | 1 | 509 | 475 |
+| hrl_emit_axis | 1 | 421 | 279 |
+| hrl_emit | 1 | 259 | 22 |
+| hrl_idstore_scrub | 1 | 147 | 147 |
+| hrl_clkgate | 62 | 62 | 30 |
+| hrl_reset_sync | 1 | 8 | 8 |
+| total | | 46,279 and 66 macros | 35,862 and 32 macros |
+
 The layout report counts standard cells after synthesis (synth) and in the
 routed design (cells). The routed count includes the buffers, inverters and
 clock tree that the flow adds, and one tie cell for each unused set pin of
