@@ -112,7 +112,8 @@ $(addprefix pnr-stages-,$(BUILDS)): pnr-stages-%:
 	ls $$logs/*.log > /dev/null 2>&1 || { echo "FAIL build $*: no flow logs in $$logs"; exit 1; }; \
 	printf '%-5s %-28s %12s %10s\n' build step elapsed peak_mb; \
 	for log in $$logs/*.log; do \
-	  line=$$(grep -h 'Elapsed time:.*Peak memory' $$log | tail -n 1); \
+	  case $$log in *.tmp.log) echo "FAIL build $*: $$(basename $$log .tmp.log) is still running"; exit 1;; esac; \
+	  line=$$(grep -h 'Elapsed time:.*Peak memory' $$log | tail -n 1 || true); \
 	  [ -n "$$line" ] || { echo "FAIL build $*: no run time in $$log"; exit 1; }; \
 	  elapsed=$$(echo "$$line" | sed 's/^Elapsed time: \([0-9:.]*\).*/\1/'); \
 	  peak=$$(echo "$$line" | sed 's/.*Peak memory: \([0-9]*\)KB.*/\1/'); \
