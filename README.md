@@ -129,7 +129,7 @@ measured it.
 | synthesis, S, full size | 58,109 cells, 60 macros, 112,357 um2, worst setup slack +371.9 ps | 2,083 ps at the slow corner | `make synth` |
 | power, F, slow corner, 480 MHz | 23.5 mW at 10% load, 69.2 mW at full load; macros 85.5% and 92.8% of it (13.4 mW of macro leakage) | printed | `make power` |
 | power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
-| layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after global routing at WC worst setup slack +100.2 ps and hold +50.5 ps, no violation; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
+| layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after clock tree synthesis at WC worst setup slack +0.36 ps and hold +0.03 ps, after global routing +100.2 ps and +17.7 ps, no violation, 26 macro clock pins over the slew limit; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; macro placement ran for more than 30 minutes at 15 GB and was stopped | as for S | `make pnr` |
 | gate-level test from X, layout-size netlist | PASS in both builds, cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit, on the revision before the layout size and the context gate changed; not rerun on this revision | PASS, control outputs known from the first cycle after reset | `make gls` |
 
@@ -248,7 +248,8 @@ must stay below 40,000.
   candidate. This was the first attempt at 128 hits a frame with the
   flop-driven gates and the fitted macros, on the revision before the context
   gate was narrowed. S (33,243 standard cells) reached detailed routing with
-  positive setup and hold slack at WC after global routing, but the router
+  positive setup and hold slack at WC after global routing (+100.2 ps and +17.7
+  ps), but the router
   held 17.6 GB and had finished 30% of its first pass after 31 minutes, so it
   was stopped to leave memory for the CI run. F is 44,782 standard cells after
   synthesis at 128 hits, so it misses the 40,000-cell limit even before
@@ -259,7 +260,17 @@ must stay below 40,000.
   each S stage (`make -C syn pnr-stages-S`) were: synthesis 3:34 and 0.4 GB,
   floorplan and macro placement 7:18 and 0.5 GB, placement 16:15 and 1.5 GB,
   clock tree 2:29 and 1.2 GB, global routing 9:14 and 2.4 GB, detailed
-  routing 30:44 when stopped and 17.6 GB.
+  routing 30:44 when stopped and 17.6 GB. A second start of the detailed
+  routing was also stopped after 29 minutes for the same reason.
+- Every macro row is clocked by the ICGx1 cell of hrl_clkgate with no buffer
+  after it. In S after clock tree synthesis 35 macro clock pins were over the
+  320 ps slew limit (701 ps at a hit-table gate), and 26 after global
+  routing. A stronger gate cell for macro rows, or a buffer the clock tree
+  may size, is needed. The layout report does not check slew.
+- The worst setup path of S after clock tree synthesis (+0.36 ps at WC) runs
+  from a context-0 bank read flop through the walk to the write data of a
+  context-1 bank macro. The gate-enable path that failed in the previous
+  revision no longer limits timing.
 - No layout holds the critical loop at full size. At 128 hits a frame the
   pending registers and their encoders are 128 bits wide, so the loop from a
   bank read through the encoder candidate to the walk's next-hit choice is
