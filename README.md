@@ -131,7 +131,7 @@ measured it.
 | power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
 | layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after clock tree synthesis at WC worst setup slack +0.36 ps and hold +0.03 ps, after global routing +100.2 ps and +17.7 ps, no violation, 26 macro clock pins over the slew limit; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; macro placement ran for more than 30 minutes at 15 GB and was stopped | as for S | `make pnr` |
-| gate-level test from X, layout-size netlist | PASS in both builds, cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit, on the revision before the layout size and the context gate changed; not rerun on this revision | PASS, control outputs known from the first cycle after reset | `make gls` |
+| gate-level test from X, layout-size netlist | PASS in both builds at 128 hits a frame, case smoke (61 and 28 output beats), on the revision before the context gate was narrowed. Cases smoke and record_mix (725 and 152 beats) passed with no unknown output bit at 256 hits a frame on the revision before that. Not run on this revision | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output over frames 10 to 209 as the
@@ -328,8 +328,10 @@ must stay below 40,000.
   the walk is not seen at the ports. A late rise inside that window cannot be
   caught by the testbench.
 - The gate-level test from X has not run on this revision's layout-size
-  netlist (128 hits a frame, narrowed context gate). Its last pass was on the
-  revision before, at 256 hits a frame.
+  netlist. Its last passes were at 128 hits a frame (smoke) before the
+  context gate was narrowed, and at 256 hits a frame (smoke and record_mix)
+  before that. The routed netlist has never been tested, because no layout
+  is routed.
 - The half-hour aim for `.ci/run` is not shown. On a clean clone with an
   empty HOME it passed in 31 minutes (1,873 s), run with JOBS=4 on this
   8-core machine while a layout used six cores. It has not been timed on an
