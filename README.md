@@ -130,7 +130,7 @@ measured it.
 | power, F, slow corner, 480 MHz | 23.5 mW at 10% load, 69.2 mW at full load; macros 85.5% and 92.8% of it (13.4 mW of macro leakage) | printed | `make power` |
 | power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
 | layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after clock tree synthesis at WC worst setup slack +0.36 ps and hold +0.03 ps, after global routing +100.2 ps and +17.7 ps, no violation, 26 macro clock pins over the slew limit; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
-| layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; macro placement ran for more than 30 minutes at 15 GB and was stopped | as for S | `make pnr` |
+| layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
 | gate-level test from X, layout-size netlist | PASS in both builds at 128 hits a frame, case smoke (61 and 28 output beats), on the revision before the context gate was narrowed. Cases smoke and record_mix (725 and 152 beats) passed with no unknown output bit at 256 hits a frame on the revision before that. Not run on this revision | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
@@ -244,24 +244,23 @@ must stay below 40,000.
 
 ## Known issues
 
-- Neither build has a routed layout, so this revision is a release
-  candidate. This was the first attempt at 128 hits a frame with the
-  flop-driven gates and the fitted macros, on the revision before the context
-  gate was narrowed. S (33,243 standard cells) reached detailed routing with
-  positive setup and hold slack at WC after global routing (+100.2 ps and +17.7
-  ps), but the router
-  held 17.6 GB and had finished 30% of its first pass after 31 minutes, so it
-  was stopped to leave memory for the CI run. F is 44,782 standard cells after
-  synthesis at 128 hits, so it misses the 40,000-cell limit even before
-  layout, and its macro placement did not finish in 30 minutes. The cells
-  outside the hit-number arrays (the divider, the walk, the emit stack and
-  FIFOs, parse and ctl, about 30,000 in F) do not shrink with the hits per
+- Neither build has a routed layout, so this revision is a release candidate.
+  This was the first attempt at 128 hits a frame with the flop-driven gates
+  and the fitted macros, on the revision before the context gate was narrowed.
+  S (33,243 standard cells) reached detailed routing with positive setup and
+  hold slack at WC after global routing (+100.2 ps and +17.7 ps), but the
+  router held 17.6 GB and had finished 30% of its first pass after 31 minutes,
+  so it was stopped to leave memory for the CI run. F is 44,782 standard cells
+  after synthesis at 128 hits, so it misses the 40,000-cell limit even before
+  layout, and it was stopped in macro placement to leave the memory to S. The
+  cells outside the hit-number arrays (the divider, the walk, the emit stack
+  and FIFOs, parse and ctl, about 30,000 in F) do not shrink with the hits per
   frame, so F needs a layout unit by unit. The run time and peak memory of
   each S stage (`make -C syn pnr-stages-S`) were: synthesis 3:34 and 0.4 GB,
   floorplan and macro placement 7:18 and 0.5 GB, placement 16:15 and 1.5 GB,
-  clock tree 2:29 and 1.2 GB, global routing 9:14 and 2.4 GB, detailed
-  routing 30:44 when stopped and 17.6 GB. A second start of the detailed
-  routing was also stopped after 29 minutes for the same reason.
+  clock tree 2:29 and 1.2 GB, global routing 9:14 and 2.4 GB, detailed routing
+  30:44 when stopped and 17.6 GB. A second start of the detailed routing was
+  stopped after 29 minutes at 17.5 GB for the same reason.
 - Every macro row is clocked by the ICGx1 cell of hrl_clkgate with no buffer
   after it. In S after clock tree synthesis 35 macro clock pins were over the
   320 ps slew limit (701 ps at a hit-table gate), and 26 after global
