@@ -302,8 +302,9 @@ must stay below 40,000.
   with 43 and 63 harness invariants, but the cluster checks would also need
   invariants on the ID stack ring contents, the walker, the item queue and the
   beats in flight. The same checks run in simulation in the bound checker
-  hrl_emit_order_checker, in every case of make test and in the emit unit
-  testbench, where all three rings wrap several times.
+  hrl_emit_order_checker in every case of make test. The emit unit
+  testbench, where all three rings wrap several times, does not compile that
+  checker.
 - The emit proof covers build F only. Build S has no ID stack, and its frame
   and record order is checked in simulation by the same checker.
 - The proof of the watched frame's record (emit task records, 13 minutes) and
