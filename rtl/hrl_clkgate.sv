@@ -1,4 +1,6 @@
-module hrl_clkgate (
+module hrl_clkgate #(
+    parameter bit HIGH_DRIVE = 1'b0
+) (
     input  logic clk,
     input  logic en,
     input  logic test_en,
@@ -7,12 +9,23 @@ module hrl_clkgate (
 
 `ifdef SYNTHESIS
 
-  ICGx1_ASAP7_75t_R u_icg (
-      .CLK (clk),
-      .ENA (en),
-      .SE  (test_en),
-      .GCLK(gclk)
-  );
+  // The clock tree leaves a macro row's gated clock unbuffered, so the gate itself must drive the
+  // macro clock pins within the slew limit.
+  if (HIGH_DRIVE) begin : g_x4
+    ICGx4_ASAP7_75t_R u_icg (
+        .CLK (clk),
+        .ENA (en),
+        .SE  (test_en),
+        .GCLK(gclk)
+    );
+  end else begin : g_x1
+    ICGx1_ASAP7_75t_R u_icg (
+        .CLK (clk),
+        .ENA (en),
+        .SE  (test_en),
+        .GCLK(gclk)
+    );
+  end
 
 `else
 

@@ -69,7 +69,9 @@ module hrl_ram_sp
       assign row_en = en && (row_sel == ROW_W'(row));
       assign row_gate_en = GATE_BY_ADDR ? gate_en && (row_sel == ROW_W'(row)) : gate_en;
 
-      hrl_clkgate u_gate (
+      hrl_clkgate #(
+          .HIGH_DRIVE(1'b1)
+      ) u_gate (
           .clk    (clk),
           .en     (row_gate_en),
           .test_en(1'b0),

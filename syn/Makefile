@@ -178,7 +178,9 @@ $(addprefix gate-audit-,$(BUILDS)): gate-audit-%:
 	  flatten; \
 	  opt_clean; \
 	  select -assert-min 1 t:ICGx1_ASAP7_75t_R; \
+	  select -assert-min 1 t:ICGx4_ASAP7_75t_R; \
 	  select -set cone t:ICGx1_ASAP7_75t_R %ci1:+ICGx1_ASAP7_75t_R[ENA] \
+	    t:ICGx4_ASAP7_75t_R %ci1:+ICGx4_ASAP7_75t_R[ENA] %u \
 	    %ci*:-\$$dff[Q]:-\$$adff[Q]:-\$$dffe[Q]:-\$$adffe[Q]:-\$$sdff[Q]:-\$$sdffe[Q]:-\$$aldff[Q]:-\$$dffsr[Q]; \
 	  select -assert-none @cone t:fakeram7_* %i; \
 	  select -assert-none @cone w:*.rdata %i"

@@ -35,7 +35,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
-export CORE_UTILIZATION = 40
+# the die is sized for the macros, and detailed routing memory follows the die
+export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.55
 # wide channels keep rows between the macros, where clock buffers are placed
 export MACRO_PLACE_HALO = 5 2
