@@ -1,5 +1,8 @@
 module hrl_clkgate #(
+    // selects the library cell only, so the simulation model ignores it
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit HIGH_DRIVE = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic clk,
     input  logic en,
