@@ -824,7 +824,9 @@ macros behind it. Every gate enable (gate_en of the wrapper) is therefore a
 flop or logic of flops, and no gate enable depends on the read data of a RAM
 in the same cycle or on logic decided from it. The access itself (en, we and
 addr) may still be decided late in the cycle, because it reaches only the
-macro pins. RAMs of at most 64 words are flops and have no gate.
+macro pins. RAMs of at most 64 words are flops and have no gate. A macro row
+gate is the x4 cell of the library, because the clock tree does not buffer
+the few macro clock pins behind it.
 
 The cell banks, the hit table and, in F, the pointer table of a frame context
 share one gate enable, ctl_store_gate_en. It is the OR of two terms, and the

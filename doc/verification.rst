@@ -565,8 +565,10 @@ instead, every input fails hold by the insertion delay and the hold buffers
 then break input setup. Before the clock tree is built the reference pin has
 no latency, so the two forms give the same result.
 
-The clock gates map to ICGx1 cells under synthesis. Their Liberty setup and
-hold arcs on the enable pin make each gate a clock-gating check end point,
+The clock gates map to ICGx1 cells under synthesis, and those of macro rows
+to ICGx4 cells, because the clock tree leaves a macro row's gated clock
+unbuffered and an ICGx1 cell drove the macro clock pins past the slew limit.
+Their Liberty setup and hold arcs on the enable pin make each gate a clock-gating check end point,
 so the gate enables are timed like any other data pin at both corners.
 
 rst_n is asserted asynchronously and released through the two-flop reset
