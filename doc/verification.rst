@@ -142,6 +142,47 @@ traffic shape.
      - STATUS and FRAMES_IN at idle after loads of every kind, STATUS bits
        fixed at zero read in mid-frame, under a stalled output and with null
        frames queued, then STATUS at idle after the rings were full
+   * - stream_edges
+     - a full-scale 1,024-hit cluster over channels 0 to 255 that ends in
+       bin 63, entered at either end and inside, rows along bins 0 and 63
+       over every channel, corner blocks and diagonals entered at each hit,
+       full-scale blocks of 16 channels by 64 bins at either channel edge,
+       and hits that would join if a channel or bin wrapped round
+   * - stream_collisions
+     - a second hit in the cell of every hit of a two-sided cluster, sent
+       last, first or straight after that hit, for tracks, a turn-back, a
+       ring, a diagonal, a block and a track in the top corner, then three
+       hits in the cells of the first and last emitted hits
+   * - stream_cell_reuse
+     - under either OVF_POLICY, the overflow hit and the hits dropped after
+       it, and hits dropped by the format checks, whose cells are then taken
+       by the next frame in the same context. The same cells with collisions
+       in three frames running, and after an aborted frame
+   * - stream_full_frames
+     - under either OVF_POLICY, frames of exactly 1,024 and 1,025 hits with a
+       frame straight behind each, the 1,025th hit on the last word or
+       followed by more hits, 1,024 eight-word hits that fill four payload
+       segments with a 1,025th behind them, all under long output stalls
+   * - stream_formats
+     - COUNT of 0, 29, 30 and 31 in mid-frame, on the first word and on a
+       header with tlast, every reserved header bit, reserved bits on the
+       frame's last hit and on a header with tlast, a dropped hit in a cell
+       taken later, FE_FLAGS values, the last good and first bad raw time at
+       every TBIN_SHIFT, every reserved word type in mid-frame, first and
+       last, tlast on every sample word of a 28-sample hit, and sample words
+       that look like headers
+   * - stream_zero_hits
+     - every kind of frame that sends no hit, each straight behind a
+       1,024-hit frame, then in shuffled runs under output stalls
+   * - stream_shift
+     - a CTRL write before every frame, with every TBIN_SHIFT twice and
+       OVF_POLICY changing, raw times at the edges of bins 0 and 63, writes
+       inside frames, and null words, aborts and null frames as the first
+       word at a new shift, with frames waiting behind a stalled output
+   * - stream_stall_alternate
+     - 50 frames of 0 to 1,024 hits back to back at full input rate, with
+       output stalls of 500 to 30,000 cycles at random frame boundaries and
+       inside input frames
 
 The flow_reset cases start every epoch with a one-hit frame, so a word is
 offered from the first edge after rst_n rises and meets the first cycle after

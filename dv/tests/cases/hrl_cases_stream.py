@@ -1,0 +1,562 @@
+"""Data-stream cases: grid edges, collisions at every cluster position, cells left for the next
+frame, full frames, format fields, frames without hits, shift changes and long output stalls."""
+
+import random
+
+import hrl_frames as frames
+from hrl_cases import POLICY_DROP, case, check_registers
+from hrl_frames import (MAX_HITS, MAX_SAMPLES, NUM_BINS, NUM_CHANNELS, RAW_TIME_MAX, Frame,
+                        InputHit, frame_of, make_hit, make_hits, null_frame)
+from hrl_model import HEADER_RESERVED_MASK, REG_CTRL, Stimulus, process_frame
+
+FULL_SCALE = 0xFFFF
+MAX_SHIFT = 15
+
+# the testbench watchdog fires after 50,000 cycles without a transfer
+MAX_STALL = 30000
+
+
+def full_scale_hit(rng, cell):
+    channel, time_bin = cell
+    return InputHit(channel=channel, raw_time=time_bin, samples=[FULL_SCALE] * MAX_SAMPLES,
+                    fe_flags=rng.randrange(256))
+
+
+def clusters_of(hits):
+    return process_frame(frame_of(hits).beats(), 0, False, 0).clusters
+
+
+def one_cluster(hits):
+    if len(clusters_of(hits)) != 1:
+        raise ValueError("hits do not leave as one cluster")
+    return frame_of(hits)
+
+
+def settle(stim, rng, count=20):
+    """A normal frame between groups, so each group starts behind a frame still leaving."""
+    stim.frame(frames.random_frame(rng, count))
+
+
+# grid edges
+
+def edge_zigzag():
+    """1,024 hits from channel 0 to 255 in rows two bins apart, the last row in bin 63."""
+    cells = frames.zigzag(MAX_HITS, start_bin=55)
+    channels = {channel for channel, _ in cells}
+    bins = {time_bin for _, time_bin in cells}
+    if not {0, NUM_CHANNELS - 1} <= channels or NUM_BINS - 1 not in bins:
+        raise ValueError("zigzag misses a grid edge")
+    return cells
+
+
+def corner_blocks():
+    last_channel = NUM_CHANNELS - 1
+    last_bin = NUM_BINS - 1
+    return [frames.block(0, 0), frames.block(0, last_bin - 1), frames.block(last_channel - 1, 0),
+            frames.block(last_channel - 1, last_bin - 1)]
+
+
+def wrap_traps():
+    """Cells that would join across a grid edge if a channel or bin wrapped round."""
+    last_channel = NUM_CHANNELS - 1
+    last_bin = NUM_BINS - 1
+    cells = []
+
+    # bin 63 row above a bin 0 row on the same channels
+    cells += frames.straight_track(100, last_bin, 11)
+    cells += frames.straight_track(100, 0, 11)
+
+    # single hits one channel apart across the bin edge
+    cells += [(30, 0), (31, last_bin), (40, last_bin), (41, 0), (50, 0), (49, last_bin)]
+
+    # tracks ending at channel 255 and starting at channel 0, one bin apart
+    cells += frames.diagonal_track(last_channel - 5, 20, 6)
+    cells += frames.diagonal_track(0, 26, 6)
+    cells += [(last_channel, 40), (0, 40), (last_channel, 44), (0, 45), (last_channel, 49),
+              (0, 48)]
+
+    # opposite corners
+    cells += [(last_channel, last_bin), (0, 0), (0, last_bin - 2), (last_channel, 2)]
+    return cells
+
+
+@case
+def stream_edges(build):
+    rng = random.Random(401)
+    stim = Stimulus()
+    stim.traffic(10, 30)
+
+    # one full-scale cluster over every channel into bin 63, entered at each end and inside
+    cells = edge_zigzag()
+    for entry in (len(cells) - 1, 0, 600):
+        hits = [full_scale_hit(rng, cell) for cell in cells]
+        entry_hit = hits.pop(entry)
+        rng.shuffle(hits)
+        stim.frame(one_cluster(hits + [entry_hit]))
+        settle(stim, rng)
+
+    # rows along bin 63 and bin 0 over all channels, entered inside
+    for time_bin in (NUM_BINS - 1, 0):
+        row = frames.straight_track(0, time_bin, NUM_CHANNELS)
+        stim.frame(one_cluster(frames.entry_at(rng, row, rng.randrange(1, NUM_CHANNELS - 1))))
+
+    # both rows in one frame with a corner-to-corner diagonal
+    rows = (frames.straight_track(0, NUM_BINS - 1, NUM_CHANNELS)
+            + frames.straight_track(0, 0, NUM_CHANNELS)
+            + frames.diagonal_track(64, 0, NUM_BINS))
+    stim.frame(frame_of(make_hits(rng, rows)))
+
+    # corner blocks entered at each of their hits, and diagonals into each corner
+    for block in corner_blocks():
+        for entry in range(len(block)):
+            stim.frame(frame_of(frames.entry_at(rng, block, entry)))
+    last_channel = NUM_CHANNELS - 1
+    last_bin = NUM_BINS - 1
+    diagonals = [
+        frames.diagonal_track(last_channel - 5, last_bin - 5, 6),
+        frames.diagonal_track(0, 5, 6, slope=-1),
+        frames.diagonal_track(last_channel - 5, 5, 6, slope=-1),
+        frames.diagonal_track(0, last_bin - 5, 6),
+    ]
+    for track in diagonals:
+        for entry in (0, len(track) - 1, 2):
+            stim.frame(frame_of(frames.entry_at(rng, track, entry)))
+
+    # full-scale blocks over every bin at either channel edge, for the largest sums
+    for channel in (0, NUM_CHANNELS - 16):
+        cells = [(channel + step, time_bin) for step in range(16) for time_bin in range(NUM_BINS)]
+        hits = [full_scale_hit(rng, cell) for cell in cells]
+        rng.shuffle(hits)
+        stim.frame(frame_of(hits))
+
+    # wrap traps, alone and in one frame with the corner blocks
+    traps = wrap_traps()
+    stim.frame(frame_of(make_hits(rng, traps)))
+    stim.frame(frame_of(make_hits(rng, traps + sum(corner_blocks(), []))))
+    check_registers(stim)
+    return stim
+
+
+# collisions at every position of a cluster
+
+def doubled_frames(rng, cells, entry):
+    """One frame per hit of the shape and per arrival of a second hit in its cell.
+
+    The second hit comes last (so it is the first entry), first (so it owns the cell and the
+    shape's own hit is the collision), or straight after the shape's hit.
+    """
+    hits = frames.entry_at(rng, cells, entry)
+    if len(clusters_of(hits)) != 1:
+        raise ValueError("shape does not leave as one cluster")
+    result = []
+    for position, hit in enumerate(hits):
+        cell = (hit.channel, hit.raw_time)
+        for arrival in ("last", "first", "after"):
+            extra = make_hit(rng, cell)
+            if arrival == "last":
+                sent = hits + [extra]
+            elif arrival == "first":
+                sent = [extra] + hits
+            else:
+                sent = hits[:position + 1] + [extra] + hits[position + 1:]
+            result.append(frame_of(sent))
+    return result
+
+
+def emitted_ends(hits):
+    """Cells of the first and last emitted hit of a one-cluster frame."""
+    order = clusters_of(hits)[0]
+    first, last = hits[order[0]], hits[order[-1]]
+    return (first.channel, first.raw_time), (last.channel, last.raw_time)
+
+
+@case
+def stream_collisions(build):
+    rng = random.Random(402)
+    stim = Stimulus()
+
+    # shapes with both sides, placed anywhere on the grid, edges included
+    shapes = [
+        (frames.straight_track(0, 0, 7), 3),
+        (frames.turn_back(0, 0, 4, 3), 2),
+        (frames.ring(1, 0, 2), 0),
+        (frames.diagonal_track(0, 0, 5), 2),
+        (frames.block(0, 0), 3),
+    ]
+    for shape, entry in shapes:
+        cells = frames.place(rng, shape, set(), spacing=0)
+        for frame in doubled_frames(rng, cells, entry):
+            stim.frame(frame)
+
+    # a shape pressed into the top corner
+    corner = frames.translate(frames.straight_track(0, 0, 5), NUM_CHANNELS - 5, NUM_BINS - 1)
+    for frame in doubled_frames(rng, corner, 2):
+        stim.frame(frame)
+
+    # three hits in the cells of the first and last emitted hits, together and apart
+    track = frames.straight_track(60, 30, 7)
+    hits = frames.entry_at(rng, track, 3)
+    first, last = emitted_ends(hits)
+    for cells in ([first], [last], [first, last]):
+        extra = [make_hit(rng, cell) for cell in cells for _ in range(2)]
+        stim.frame(frame_of(hits + extra))
+        stim.frame(frame_of(extra + hits))
+        stim.frame(frame_of(extra[:len(cells)] + hits + extra[len(cells):]))
+
+    # every hit of a cluster doubled at once
+    stim.frame(frame_of(hits + [make_hit(rng, (hit.channel, hit.raw_time)) for hit in hits]))
+    check_registers(stim)
+    return stim
+
+
+# full frames with the output held back
+
+def frame_of_hits(rng, count, words=None):
+    cells = frames.mixed_cells(rng, count)
+    if words is None:
+        return frame_of(make_hits(rng, cells))
+    return frame_of([make_hit(rng, cell, count=4 * (words - 1)) for cell in cells])
+
+
+def overflow_tail(rng, words_after=0):
+    """1,025 hits with the overflow hit on the last word, or followed by more words."""
+    frame = frame_of_hits(rng, MAX_HITS + 1)
+    if words_after:
+        frame.add_hits(make_hits(rng, frames.mixed_cells(rng, words_after)))
+    return frame
+
+
+@case
+def stream_full_frames(build):
+    rng = random.Random(403)
+    stim = Stimulus()
+    stim.traffic(0, 40)
+
+    for policy in (0, POLICY_DROP):
+        stim.write(REG_CTRL, policy)
+        stim.stall(rng.randint(3000, 12000))
+
+        # exactly 1,024 hits, then frames straight behind
+        stim.frame(frame_of_hits(rng, MAX_HITS))
+        stim.frame(frame_of_hits(rng, 3))
+        stim.frame(frame_of_hits(rng, MAX_HITS))
+        stim.frame(null_frame())
+
+        # the 1,025th hit on the last word, then on a word with more hits behind it
+        stim.frame(overflow_tail(rng))
+        stim.frame(frame_of_hits(rng, 1))
+        stim.stall(rng.randint(3000, 12000))
+        stim.frame(overflow_tail(rng, 5))
+        stim.frame(frame_of_hits(rng, MAX_HITS))
+
+        # eight-word hits fill four payload segments exactly, the 1,025th needs a fifth
+        stim.frame(frame_of_hits(rng, MAX_HITS + 1, words=8))
+        stim.frame(frame_of_hits(rng, MAX_HITS, words=8))
+        stim.stall(rng.randint(3000, 12000))
+        stim.frame(frame_of_hits(rng, MAX_HITS, words=8))
+
+        # a lone header with tlast after the overflow hit
+        frame = frame_of_hits(rng, MAX_HITS + 1, words=2)
+        frame.add_word(make_hit(rng, (7, 7)).header())
+        stim.frame(frame)
+        stim.frame(frame_of_hits(rng, 2))
+        check_registers(stim)
+    stim.write(REG_CTRL, 0)
+    return stim
+
+
+# cells left behind for the next frame of the same context
+
+def reuse_group(rng, frame, left):
+    """The frame, one in the other context, then one on the cells of the hits left and their
+    neighbors, so a cell that was written and not cleared turns a hit into a collision."""
+    cells = sorted({(hit.channel, hit.raw_time) for hit in left})
+    around = [(channel + 1, time_bin) for channel, time_bin in cells
+              if channel + 1 < NUM_CHANNELS]
+    return [frame, frames.random_frame(rng, 30), frame_of(make_hits(rng, cells + around))]
+
+
+@case
+def stream_cell_reuse(build):
+    rng = random.Random(408)
+    stim = Stimulus()
+    stim.traffic(0, 20)
+    spare = [(20 + 2 * step, 40) for step in range(6)]
+
+    for policy in (0, POLICY_DROP):
+        stim.write(REG_CTRL, policy)
+
+        # the overflow hit and the hits dropped after it are never committed
+        frame = frame_of([make_hit(rng, cell, count=4) for cell in frames.overflow_cells(MAX_HITS)])
+        late = [make_hit(rng, cell, count=4) for cell in spare[:3]]
+        late[1] = frames.with_reserved_bit(late[1], 2)
+        frame.add_hits(late)
+        for group in reuse_group(rng, frame, late):
+            stim.frame(group)
+
+        # hits dropped by the format checks are never committed
+        bad = [frames.with_reserved_bit(make_hit(rng, cell), 30) for cell in spare[3:]]
+        frame = frame_of(make_hits(rng, frames.mixed_cells(rng, 40)) + bad)
+        for group in reuse_group(rng, frame, bad):
+            stim.frame(group)
+    stim.write(REG_CTRL, 0)
+
+    # the same cells with collisions in three frames running
+    cells = frames.mixed_cells(rng, 200)
+    cells += rng.sample(cells, 20)
+    for _ in range(3):
+        stim.frame(frame_of(make_hits(rng, cells)))
+
+    # an aborted frame with collisions, its cells taken by the next two frames
+    hits = make_hits(rng, cells)
+    stim.frame(frames.reserved_type(hits, make_hits(rng, cells[:5]), 0x6, rng))
+    stim.frame(frame_of(make_hits(rng, cells)))
+    stim.frame(frame_of(make_hits(rng, cells)))
+    check_registers(stim)
+    return stim
+
+
+# every header field, in mid-frame and on the last word
+
+def bad_count_hit(rng, count):
+    return frames.with_count(make_hit(rng, (rng.randrange(NUM_CHANNELS), 10), count=8), count)
+
+
+def reserved_bits():
+    return [bit for bit in range(64) if HEADER_RESERVED_MASK >> bit & 1]
+
+
+def time_hit(rng, channel, raw):
+    return InputHit(channel=channel, raw_time=raw, samples=frames.pulse(rng, 6),
+                    fe_flags=rng.randrange(256))
+
+
+def header_like_samples(rng):
+    """Samples whose words look like null words, hit headers and reserved types."""
+    hit = make_hit(rng, (rng.randrange(NUM_CHANNELS), rng.randrange(NUM_BINS)), count=28)
+    header = make_hit(rng, (12, 12), count=28).header()
+    words = [0, header, header | 1 << 30]
+    words += [word_type << 60 | rng.getrandbits(60) for word_type in (0x2, 0x7, 0xC, 0xF)]
+    hit.samples = [word >> (16 * slot) & 0xFFFF for word in words for slot in range(4)]
+    return hit
+
+
+@case
+def stream_formats(build):
+    rng = random.Random(404)
+    stim = Stimulus()
+
+    def good(count):
+        return make_hits(rng, frames.mixed_cells(rng, count))
+
+    # COUNT out of range in mid-frame, as the first word and with tlast on the header
+    for count in (0, MAX_SAMPLES + 1, 30, 31):
+        stim.frame(frame_of(good(4) + [bad_count_hit(rng, count)] + good(3)))
+        stim.frame(frame_of([bad_count_hit(rng, count)] + good(3)))
+        stim.frame(frame_of(good(3)).add_word(bad_count_hit(rng, count).header()))
+        settle(stim, rng)
+
+    # every reserved header bit, each in its own hit between good ones
+    hits = good(2)
+    for bit in reserved_bits():
+        hits.append(frames.with_reserved_bit(make_hit(rng, (rng.randrange(256), 20)), bit))
+        hits += good(1)
+    stim.frame(frame_of(hits))
+
+    # a reserved bit on the frame's last hit, and on a header with tlast
+    for bit in (31, 29, 23, 12, 0):
+        stim.frame(frame_of(good(3) + [frames.with_reserved_bit(make_hit(rng, (90, 9)), bit)]))
+        header = frames.with_reserved_bit(make_hit(rng, (90, 9)), bit).header()
+        stim.frame(frame_of(good(3)).add_word(header))
+
+    # a dropped hit does not own its cell, so a later hit there is no collision
+    cell = (77, 33)
+    bad = frames.with_reserved_bit(make_hit(rng, cell), 24)
+    stim.frame(frame_of([bad] + make_hits(rng, [cell, (78, 33), (76, 34)], shuffle=False)))
+
+    # FE_FLAGS is not checked
+    flagged = make_hits(rng, frames.straight_track(200, 40, 4))
+    for hit, flags in zip(flagged, (0x00, 0xFF, 0x80, 0x01)):
+        hit.fe_flags = flags
+    stim.frame(frame_of(flagged))
+
+    # the last good and the first bad raw time at every shift that has one
+    for shift in range(MAX_SHIFT + 1):
+        stim.write(REG_CTRL, shift)
+        limit = NUM_BINS << shift
+        hits = [time_hit(rng, 10, min(limit - 1, RAW_TIME_MAX)), time_hit(rng, 11, 0)]
+        if limit <= RAW_TIME_MAX:
+            hits.insert(1, time_hit(rng, 12, limit))
+            hits.insert(0, time_hit(rng, 13, RAW_TIME_MAX))
+            frame = frame_of(hits + good(2) + [time_hit(rng, 14, limit)])
+            frame.add_word(time_hit(rng, 15, limit).header())
+        else:
+            frame = frame_of(hits + [time_hit(rng, 14, RAW_TIME_MAX)])
+        stim.frame(frame)
+    stim.write(REG_CTRL, 0)
+
+    # every reserved word type in mid-frame, as the first word and with tlast
+    for word_type in range(0x2, 0x10):
+        stim.frame(frames.reserved_type(good(3), good(2), word_type, rng))
+        stim.frame(frames.reserved_type([], good(2), word_type, rng))
+        stim.frame(frames.reserved_type(good(2), [], word_type, rng))
+
+    # tlast on every sample word of a 28-sample hit
+    for cut in range(1, 8):
+        frame = frame_of(good(2) + [make_hit(rng, (140, 50), count=MAX_SAMPLES)])
+        frame.last_at = len(frame.words) - 8 + cut
+        stim.frame(frame)
+
+    # sample words that look like headers, null words and reserved types
+    stim.frame(frame_of(good(2) + [header_like_samples(rng) for _ in range(3)] + good(2)))
+    stim.frame(frame_of([header_like_samples(rng)]))
+    settle(stim, rng)
+    check_registers(stim)
+    return stim
+
+
+# frames without hits
+
+def zero_hit_kinds(rng):
+    """One frame of every kind that sends no hit."""
+    def cell():
+        return (rng.randrange(NUM_CHANNELS), rng.randrange(NUM_BINS))
+
+    late = frames.late_bin_hit(rng)
+    reserved = frames.with_reserved_bit(make_hit(rng, cell()), 30)
+    cut_only = frames.cut_inside_hit([], rng)
+    nulls = Frame(words=[rng.getrandbits(60) for _ in range(5)])
+    return [
+        null_frame(),
+        nulls,
+        Frame(words=[0, 0, make_hit(rng, cell()).header()]),
+        frame_of([late]),
+        frame_of([reserved, frames.late_bin_hit(rng)]),
+        cut_only,
+        frames.reserved_type([], [], 0x5, rng),
+        frame_of([frames.with_count(make_hit(rng, cell(), count=4), 0)]),
+        frames.header_with_tlast([], rng),
+    ]
+
+
+@case
+def stream_zero_hits(build):
+    rng = random.Random(405)
+    stim = Stimulus()
+    stim.traffic(0, 30)
+
+    # each kind straight behind a full frame, then in runs that alternate the contexts
+    for kind in zero_hit_kinds(rng):
+        stim.frame(frame_of_hits(rng, MAX_HITS, words=2))
+        stim.frame(kind)
+        stim.frame(frame_of_hits(rng, 2))
+    for _ in range(3):
+        stim.stall(rng.randint(2000, 8000))
+        kinds = zero_hit_kinds(rng) * 3
+        rng.shuffle(kinds)
+        stim.frames(kinds)
+        stim.frame(frame_of_hits(rng, rng.randint(1, 300)))
+    check_registers(stim)
+    return stim
+
+
+# time-bin shift changed between frames
+
+def shifted_frame(rng, shift, count):
+    """Random clusters at a shift, with raw times at both ends of bins 0 and 63.
+
+    Above shift 6 the raw time no longer reaches bin 63, so the cells are squeezed into the
+    bins it does reach.
+    """
+    bins = min(NUM_BINS, (RAW_TIME_MAX >> shift) + 1)
+    cells = [(channel, time_bin * bins // NUM_BINS)
+             for channel, time_bin in frames.mixed_cells(rng, count)]
+    hits = []
+    for channel, time_bin in cells:
+        low = time_bin << shift
+        high = min(low + (1 << shift) - 1, RAW_TIME_MAX)
+        hits.append(time_hit(rng, channel, rng.randint(low, high)))
+    last_raw = min((NUM_BINS << shift) - 1, RAW_TIME_MAX)
+    top = min((NUM_BINS - 1) << shift, RAW_TIME_MAX)
+    edges = [time_hit(rng, 3, 0), time_hit(rng, 5, last_raw), time_hit(rng, 7, top)]
+    if shift:
+        edges.append(time_hit(rng, 9, (1 << shift) - 1))
+    return frame_of(hits + edges)
+
+
+@case
+def stream_shift(build):
+    rng = random.Random(406)
+    stim = Stimulus()
+    stim.traffic(0, 30)
+
+    # a new shift before every frame, with frames waiting behind a stalled output
+    shifts = list(range(MAX_SHIFT + 1)) * 2
+    rng.shuffle(shifts)
+    for index, shift in enumerate(shifts):
+        if index % 8 == 0:
+            stim.stall(rng.randint(5000, 15000))
+        policy = POLICY_DROP if index % 3 == 0 else 0
+        stim.write(REG_CTRL, shift | policy)
+        stim.frame(shifted_frame(rng, shift, rng.choice([1, 5, rng.randint(20, 300)])))
+
+    # writes inside frames take effect from the next frame
+    for shift in (4, 0, 15, 1):
+        beats = shifted_frame(rng, shift, 40).beats()
+        cut = rng.randrange(1, len(beats) - 1)
+        stim.write(REG_CTRL, shift)
+        stim.beats(beats[:cut])
+        stim.write(REG_CTRL, rng.randrange(MAX_SHIFT + 1))
+        stim.beats(beats[cut:-1])
+        stim.write(REG_CTRL, rng.randrange(MAX_SHIFT + 1) | POLICY_DROP)
+        stim.beats(beats[-1:])
+
+    # the first word is sampled even when it is a null word or ends the frame at once
+    for shift in (3, 9, 0, 6):
+        stim.write(REG_CTRL, shift)
+        stim.beats([(rng.getrandbits(60), False), (0, False)])
+        stim.write(REG_CTRL, (shift + 5) % (MAX_SHIFT + 1))
+        stim.frame(shifted_frame(rng, shift, 30))
+        stim.write(REG_CTRL, shift)
+        stim.frame(null_frame())
+        stim.frame(frames.reserved_type([], [], 0xA, rng))
+        stim.frame(frames.reserved_type(make_hits(rng, frames.mixed_cells(rng, 4)), [], 0x3,
+                                        rng))
+    stim.write(REG_CTRL, 0)
+    check_registers(stim)
+    return stim
+
+
+# back-to-back frames under long random output stalls
+
+@case
+def stream_stall_alternate(build):
+    rng = random.Random(407)
+    stim = Stimulus()
+    stim.traffic(0, 20)
+    for _ in range(50):
+        draw = rng.random()
+        if draw < 0.15:
+            frame = null_frame()
+        elif draw < 0.45:
+            frame = frame_of_hits(rng, rng.randint(1, 3))
+        elif draw < 0.75:
+            frame = frames.random_frame(rng, rng.randint(4, 64))
+        elif draw < 0.92:
+            frame = frames.random_frame(rng, rng.randint(65, 600))
+        else:
+            frame = frame_of_hits(rng, MAX_HITS, words=rng.randint(2, 8))
+
+        # some stalls start inside an input frame
+        if rng.random() < 0.25:
+            beats = frame.beats()
+            cut = rng.randrange(len(beats))
+            stim.beats(beats[:cut])
+            stim.stall(rng.randint(500, MAX_STALL))
+            stim.beats(beats[cut:])
+        else:
+            stim.frame(frame)
+            if rng.random() < 0.2:
+                stim.stall(rng.randint(500, MAX_STALL))
+    check_registers(stim)
+    return stim
