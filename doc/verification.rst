@@ -161,8 +161,9 @@ traffic shape.
    * - stream_full_frames
      - under either OVF_POLICY, frames of exactly 1,024 and 1,025 hits with a
        frame straight behind each, the 1,025th hit on the last word or
-       followed by more hits, 1,024 eight-word hits that fill four payload
-       segments with a 1,025th behind them, all under long output stalls
+       followed by more hits or by dropped hits, dropped hits before the
+       1,025th, 1,024 eight-word hits that fill four payload segments with a
+       1,025th behind them, all under long output stalls
    * - stream_formats
      - COUNT of 0, 29, 30 and 31 in mid-frame, on the first word and on a
        header with tlast, every reserved header bit, reserved bits on the

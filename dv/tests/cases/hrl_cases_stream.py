@@ -230,7 +230,7 @@ def overflow_tail(rng, words_after=0):
 def stream_full_frames(build):
     rng = random.Random(403)
     stim = Stimulus()
-    stim.traffic(0, 40)
+    stim.traffic(0, 25)
 
     for policy in (0, POLICY_DROP):
         stim.write(REG_CTRL, policy)
@@ -251,9 +251,15 @@ def stream_full_frames(build):
 
         # eight-word hits fill four payload segments exactly, the 1,025th needs a fifth
         stim.frame(frame_of_hits(rng, MAX_HITS + 1, words=8))
-        stim.frame(frame_of_hits(rng, MAX_HITS, words=8))
         stim.stall(rng.randint(3000, 12000))
         stim.frame(frame_of_hits(rng, MAX_HITS, words=8))
+
+        # dropped hits before the overflow hit count towards DROPPED under either policy
+        hits = make_hits(rng, frames.mixed_cells(rng, MAX_HITS + 1))
+        hits.insert(500, frames.with_reserved_bit(make_hit(rng, (9, 9)), 31))
+        hits.insert(900, frames.late_bin_hit(rng))
+        stim.frame(frame_of(hits))
+        stim.frame(frame_of_hits(rng, 1))
 
         # a lone header with tlast after the overflow hit
         frame = frame_of_hits(rng, MAX_HITS + 1, words=2)
