@@ -175,7 +175,7 @@ def stream_collisions(build):
     rng = random.Random(402)
     stim = Stimulus()
 
-    # shapes with both sides, placed anywhere on the grid, edges included
+    # small shapes entered at an end or inside, placed anywhere on the grid
     shapes = [
         (frames.straight_track(0, 0, 7), 3),
         (frames.turn_back(0, 0, 4, 3), 2),
