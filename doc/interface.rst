@@ -309,7 +309,10 @@ Counting rule
 
 For every frame, the number of hit headers parsed equals ACCEPTED plus
 DROPPED. Words discarded after an abort are not parsed. A header word that
-carries tlast is parsed.
+carries tlast is parsed. DROPPED stops at 65,535, the top of its field, so
+in a frame of more than 65,535 dropped hit headers (a long frame after an
+overflow under the keep policy, for example) the rule holds with DROPPED
+read as at least 65,535. HITS_DROPPED adds the DROPPED field as sent.
 
 Configuration sampling
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -520,7 +523,7 @@ Frame record
    * - 0
      - 15:0
      - DROPPED
-     - hit headers parsed and not sent
+     - hit headers parsed and not sent, at most 65,535
    * - 1
      - 63:48
      - CLUSTERS

@@ -224,6 +224,11 @@ module hrl_ingest_parse
 
   assign last_sample_word_s1 = samples_left_s1 <= SamplesPerWord;
 
+  // frame counts stick at the top of the record field
+  function automatic logic [FRAME_COUNT_W-1:0] count_up(input logic [FRAME_COUNT_W-1:0] count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
   // parser
   always_comb begin
     parse_state_next = parse_state_s1;
@@ -247,13 +252,13 @@ module hrl_ingest_parse
       unique case (parse_state_s1)
         PARSE_HEADER: begin
           if (header_s1.word_type == WT_HIT) begin
-            frame_parsed_next = frame_parsed_s1 + 1'b1;
+            frame_parsed_next = count_up(frame_parsed_s1);
             if (count_bad_s1) begin
               frame_abort_next  = 1'b1;
               frame_format_next = 1'b1;
               parse_state_next  = PARSE_DISCARD;
             end else if (word_last_s1) begin
-              frame_dropped_next = frame_dropped_s1 + 1'b1;
+              frame_dropped_next = count_up(frame_dropped_s1);
               frame_format_next  = 1'b1;
             end else begin
               parse_state_next = PARSE_SAMPLES;
@@ -267,7 +272,7 @@ module hrl_ingest_parse
                 frame_format_next = 1'b1;
               end
               if (!hit_valid_next) begin
-                frame_dropped_next = frame_dropped_s1 + 1'b1;
+                frame_dropped_next = count_up(frame_dropped_s1);
               end
             end
           end else if (header_s1.word_type != WT_NULL) begin
@@ -292,13 +297,13 @@ module hrl_ingest_parse
                 frame_abort_next = 1'b1;
                 parse_state_next = PARSE_DISCARD;
               end else begin
-                frame_dropped_next = frame_dropped_s1 + 1'b1;
+                frame_dropped_next = count_up(frame_dropped_s1);
               end
             end
           end else if (word_last_s1) begin
             frame_format_next = 1'b1;
             if (hit_valid_s1) begin
-              frame_dropped_next = frame_dropped_s1 + 1'b1;
+              frame_dropped_next = count_up(frame_dropped_s1);
             end
           end else begin
             samples_left_next = samples_left_s1 - SamplesPerWord;
