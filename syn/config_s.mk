@@ -1,15 +1,26 @@
 HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 HRL_SIZE ?= full
+HRL_UNIT ?= top
 
 export DESIGN_NAME = hrl_top
 export DESIGN_NICKNAME = hrl_s
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(HRL_ROOT)/,$(filter %.sv,$(file < $(HRL_ROOT)/rtl/hrl_s.f)))
+
+# the loop partition is laid out on its own at full size
+ifeq ($(HRL_UNIT),loop)
+export DESIGN_NAME = hrl_loop_partition
+export DESIGN_NICKNAME = hrl_s_loop
+export VERILOG_FILES += $(HRL_ROOT)/syn/hrl_loop_partition.sv
+else ifneq ($(HRL_UNIT),top)
+$(error HRL_UNIT must be top or loop)
+endif
+
 export VERILOG_DEFINES = -DSYNTHESIS -DHRL_BUILD_S
 export SDC_FILE = $(HRL_ROOT)/syn/constraint_s.sdc
 
-# the layout is placed and routed at 128 hits a frame, synthesis alone at full size
+# the block is laid out at 128 hits a frame, its loop partition and synthesis at full size
 ifeq ($(HRL_SIZE),layout)
 export VERILOG_DEFINES += -DHRL_LAYOUT
 else ifneq ($(HRL_SIZE),full)
