@@ -8,6 +8,8 @@ PNR_ROOT := $(HRL_ROOT)/build/pnr
 CELLS_ROOT := $(HRL_ROOT)/build/cells
 
 BUILDS := F S
+LOOP_BUILDS := F
+PNR_RUNS := $(BUILDS) $(addsuffix _loop,$(LOOP_BUILDS))
 NUM_CORES ?= 4
 STA ?= sta
 OPENROAD ?= openroad
@@ -21,10 +23,16 @@ flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 results = $(SYN_ROOT)/$(1)/results/asap7/hrl_$(call lower,$(1))/base
 
-# the layout runs at the reduced size from the same config
+# A layout run is a build at the reduced size or, named F_loop, the loop partition of a build at
+# full size. Both take the build's own config and SDC.
+run_build = $(firstword $(subst _, ,$(1)))
 pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(1)).mk \
-	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout
+	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(call run_build,$(1))).mk \
+	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) \
+	$(if $(filter %_loop,$(1)),HRL_UNIT=loop HRL_SIZE=full,HRL_SIZE=layout)
+
+# last flow step of a layout run, floorplan to stop before placement
+PNR_STEP ?= finish
 
 # Every module is kept, so the count is somewhat above that of the flat layout netlist. The run
 # stops at the netlist because the SDC finds the reset synchronizer only in a flat design.
@@ -34,8 +42,8 @@ cells_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 	SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
 .PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
-	pnr pnr-report $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) macros \
-	$(addprefix pnr-stages-,$(BUILDS)) gate-audit $(addprefix gate-audit-,$(BUILDS)) \
+	pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(BUILDS)) macros \
+	$(addprefix pnr-stages-,$(PNR_RUNS)) gate-audit $(addprefix gate-audit-,$(BUILDS)) \
 	pnr-cells $(addprefix pnr-cells-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
@@ -61,20 +69,20 @@ $(addprefix sta-,$(BUILDS)): sta-%:
 	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/hrl_sta.tcl > $(SYN_ROOT)/$*/sta.log 2>&1
 	cat $(SYN_ROOT)/$*/summary.txt
 
-# Detailed routing of one build takes over 17 GB, so the builds are laid out one at a time.
+# Detailed routing of one build takes over 17 GB, so the runs are laid out one at a time.
 .NOTPARALLEL: pnr
 
-# layout to the final report, at the reduced size
-pnr: $(addprefix pnr-,$(BUILDS))
+# every layout run to the final report
+pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-report
 
-$(addprefix pnr-,$(BUILDS)): pnr-%:
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_ROOT)/$*
 	mkdir -p $(PNR_ROOT)/$*
 	cd $(PNR_ROOT)/$* && start=$$(date +%s) && \
-	  { $(call pnr_flow,$*) finish > $(PNR_ROOT)/$*/flow.log 2>&1 || \
-	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout of build $* failed"; exit 1; }; } && \
+	  { $(call pnr_flow,$*) $(PNR_STEP) > $(PNR_ROOT)/$*/flow.log 2>&1 || \
+	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout run $* failed"; exit 1; }; } && \
 	  echo $$(( $$(date +%s) - start )) > $(PNR_ROOT)/$*/pnr_seconds.txt
 
 # one table row per build and corner, every build reported before a failure is returned
@@ -89,10 +97,10 @@ pnr_report_build = rm -f $(PNR_ROOT)/$(1)/pnr_summary.txt; \
 
 pnr-report:
 	status=0; \
-	$(foreach build,$(BUILDS),$(call pnr_report_build,$(build))) \
+	$(foreach run,$(PNR_RUNS),$(call pnr_report_build,$(run))) \
 	HRL_HEADER=1 $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
 	  > $(PNR_ROOT)/summary.txt; \
-	for build in $(BUILDS); do \
+	for build in $(PNR_RUNS); do \
 	  if test -s $(PNR_ROOT)/$$build/pnr_summary.txt; then \
 	    cat $(PNR_ROOT)/$$build/pnr_summary.txt >> $(PNR_ROOT)/summary.txt; \
 	  else \
@@ -100,24 +108,24 @@ pnr-report:
 	    status=1; \
 	  fi; \
 	done; \
-	for build in $(BUILDS); do \
+	for build in $(PNR_RUNS); do \
 	  $(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-stages-$$build >> $(PNR_ROOT)/summary.txt || status=1; \
 	done; \
 	cat $(PNR_ROOT)/summary.txt; \
 	exit $$status
 
 # run time and peak memory of every flow step, from the last line of its log
-$(addprefix pnr-stages-,$(BUILDS)): pnr-stages-%:
+$(addprefix pnr-stages-,$(PNR_RUNS)): pnr-stages-%:
 	@logs=$(PNR_ROOT)/$*/logs/asap7/hrl_$(call lower,$*)/base; \
 	ls $$logs/*.log > /dev/null 2>&1 || { echo "FAIL build $*: no flow logs in $$logs"; exit 1; }; \
-	printf '%-5s %-28s %12s %10s\n' build step elapsed peak_mb; \
+	printf '%-6s %-28s %12s %10s\n' build step elapsed peak_mb; \
 	for log in $$logs/*.log; do \
 	  case $$log in *.tmp.log) echo "FAIL build $*: $$(basename $$log .tmp.log) is still running"; exit 1;; esac; \
 	  line=$$(grep -h 'Elapsed time:.*Peak memory' $$log | tail -n 1 || true); \
 	  [ -n "$$line" ] || { echo "FAIL build $*: no run time in $$log"; exit 1; }; \
 	  elapsed=$$(echo "$$line" | sed 's/^Elapsed time: \([0-9:.]*\).*/\1/'); \
 	  peak=$$(echo "$$line" | sed 's/.*Peak memory: \([0-9]*\)KB.*/\1/'); \
-	  printf '%-5s %-28s %12s %10d\n' $* $$(basename $$log .log) $$elapsed $$((peak / 1024)); \
+	  printf '%-6s %-28s %12s %10d\n' $* $$(basename $$log .log) $$elapsed $$((peak / 1024)); \
 	done
 
 # synthesis alone at the layout size, for the gate-level test without a layout

@@ -1,6 +1,6 @@
 package require json
 
-set row_format "%-5s %-6s %-6s %5s %9s %9s %9s %9s %7s %7s %10s %6s %7s"
+set row_format "%-6s %-6s %-6s %5s %9s %9s %9s %9s %7s %7s %10s %6s %7s"
 set cell_limit 40000
 
 if {[info exists ::env(HRL_HEADER)]} {
@@ -165,7 +165,7 @@ if {$violations ne "-" && $violations != 0} {
   fail "build $build has $violations router violations"
 }
 
-# recovery and removal come from the reset synchronizer output, the rst_n port is a false path
+# recovery and removal come from the reset synchronizer output, or from rst_n of the loop partition
 set rows {}
 foreach corner $corners {
   lassign [worst_slacks $corner max] setup recovery
