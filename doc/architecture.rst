@@ -924,3 +924,105 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
      - none
      - decoded from ctx_state_s1 and out_of_reset_s1 of hrl_ctl. It is
        high in reset so that the gated flops see an edge while reset is held
+
+Loop partition
+--------------
+
+The loop that limits the walk runs from a cell bank read through the
+neighbor choice and the pending register's encoder to the next bank access.
+``hrl_loop_partition`` (``syn/hrl_loop_partition.sv``) holds the units of
+that loop, ``u_idstore``, ``g_pend[0]``, ``g_pend[1]`` and ``u_walk``,
+connected as in ``hrl_top`` and under the same instance names, so that the
+loop can be laid out on its own at full size while the block is laid out at
+128 hits a frame. Only the layout uses it. ``hrl_top`` does not instantiate
+it, because the testbench and the bound checkers reach these units by their
+paths in ``hrl_top``. A change to the connections of these units in
+``hrl_top`` must be made in the partition as well.
+
+The ports are timed against the clock pin of the flop that drives
+walk_ctl_active, which stands in for the reset synchronizer of the block as
+a register at the edge of the clock tree. Each port leaves to the
+neighboring unit a share of the period that follows from what that unit has
+between the port and its own flops. A neighbor that launches or captures at
+a flop or macro pin, at most one gate or multiplexer away, takes 20%. A
+neighbor with more logic takes 60%. Every minimum delay is 0, and no path of
+the partition is a false path. The same SDC times the block and the
+partition, and it chooses between them by the name of the top module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - direction
+     - inside the partition
+     - neighbor
+     - share outside
+   * - rst_n
+     - in
+     - reset pins of every flop
+     - last flop of hrl_reset_sync
+     - 20%
+   * - ctl_pend_clear_all, ctl_store_scrub_start, ctl_store_scrub_ctx,
+       ctl_store_scrub_hits, ctl_walk_frame_valid, ctl_walk_frame
+     - in
+     - logic
+     - flops of hrl_ctl
+     - 20%
+   * - ctl_pend_gate_en
+     - in
+     - clock gate enable
+     - decoded from the context state and reset flops of hrl_ctl
+     - 60%
+   * - ctl_store_gate_en
+     - in
+     - clock gate enables
+     - flop of hrl_ctl ORed with the commit request decoded in ingest
+     - 60%
+   * - ingest_store_cell_ctx, ingest_store_cell_bank,
+       ingest_store_cell_addr, ingest_store_cell_wdata,
+       ingest_store_row_en, ingest_store_row_ctx, ingest_store_row_addr,
+       ingest_pend_set_en, ingest_pend_set_hit
+     - in
+     - access multiplexers and pending register logic
+     - commit flops, at most one multiplexer or gate
+     - 20%
+   * - ingest_store_cell_en, ingest_store_cell_we, ingest_store_row_wdata
+     - in
+     - access multiplexers
+     - collision check on store_cell_rdata
+     - 60%
+   * - hitbuf_walk_ptr_rdata
+     - in
+     - walk flops
+     - pointer table macro and read multiplexer
+     - 60%
+   * - store_cell_rdata
+     - out
+     - bank macro and read multiplexer
+     - collision check, back in on the cell enables
+     - 60%
+   * - store_ctl_init_busy, store_ctl_scrub_done, walk_ctl_frame_take,
+       walk_ctl_release, walk_ctl_release_ctx, walk_ctl_active
+     - out
+     - flops
+     - logic of hrl_ctl
+     - 60%
+   * - walk_emit_frame_start, walk_emit_frame, walk_emit_hit_valid,
+       walk_emit_hit, walk_emit_frame_end
+     - out
+     - flops
+     - logic of hrl_emit
+     - 60%
+   * - walk_store_row_en, walk_store_row_ctx, walk_store_row_addr
+     - out
+     - walk logic
+     - row decode of the pointer table (F), as for the hit table inside
+     - 20%
+
+The collision check of a commit is the one path that leaves the partition
+and comes back in the same cycle. It starts at a bank macro, leaves on
+store_cell_rdata, selects the bank's valid bit in ``hrl_ingest_commit`` and
+returns on ingest_store_cell_en, ingest_store_cell_we and the collision bit
+of ingest_store_row_wdata. With 60% outside at both ends, each half inside
+gets 40% of the period and ingest keeps 20%. The whole hit-table row takes
+the 60%, although only its collision bit is late.

@@ -251,9 +251,12 @@ reset and a TBIN_SHIFT write in mid-frame.
      - low
      - A layout of a unit without the reset synchronizer has no pin to time
        its ports against.
-     - Open. Every layout of this revision holds the whole block, so no
-       layout needs another reference yet.
-     - none yet
+     - The loop partition, the one unit layout, times its ports against
+       the clock pin of the flop that drives walk_ctl_active, with port
+       budgets that follow from the neighboring units' flops (Horley-TCE
+       architecture, Loop partition). The SDC of each build takes this
+       reference when the partition is the top module.
+     - make pnr (run F_loop). Only synthesis and floorplan have run.
    * - R4-6
      - low
      - With the plan's own figures the layout size was still above 40,000
