@@ -75,7 +75,7 @@ make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
 make -C syn macros  # macros per shape, both builds and sizes, checked against the flow configs
 make power    # OpenSTA report_power from simulation activity, both builds (outside CI)
-make pnr      # placement and routing of both builds at 128 hits a frame (outside CI)
+make pnr      # layouts of both builds at 128 hits a frame and of F's loop at full size (outside CI)
 make -C syn pnr-cells  # standard cells and macros per module at the layout size
 make -C syn gate-audit # no clock-gate enable depends on RAM read data, both builds
 make gls      # gate-level test from X of the layout-size netlists in Icarus (outside CI)
@@ -131,6 +131,7 @@ measured it.
 | power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
 | layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after clock tree synthesis at WC worst setup slack +0.36 ps and hold +0.03 ps, after global routing +100.2 ps and +17.7 ps, no violation, 26 macro clock pins over the slew limit; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | synthesis and floorplan only, not placed: 31,607 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,038 after the floorplan adds a tie cell to each unused set or reset pin, die 359.4 um square (129,188 um2). With ideal clocks after floorplan at WC worst setup slack +457.2 ps (an input to a bank's write data), +863.0 ps from the pending encoders and +850.6 ps register to register. Recovery -6,693.7 ps from rst_n, which is not buffered before placement, and hold -23.5 ps at BC from an input to a bank's write data, before any hold repair. 23 minutes and 0.5 GB to the floorplan | as for S | `make -C syn pnr-F_loop PNR_STEP=floorplan` |
 | gate-level test from X, layout-size netlist | PASS in both builds at 128 hits a frame, case smoke (61 and 28 output beats), on the revision before the context gate was narrowed. Cases smoke and record_mix (725 and 152 beats) passed with no unknown output bit at 256 hits a frame on the revision before that. Not run on this revision | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
@@ -198,14 +199,27 @@ the neighbor choice to the next bank access, the bank clock-gate enables and
 the record arithmetic as they are at full size. It does not time the
 full-size pending register and its two-level encoder on the way to the
 walk's choice of the next hit, nor the deeper tiling and wider read
-multiplexers of the full-size RAMs. Only `make synth` times these, with
-ideal clocks. Ports are timed against the clock at the reset synchronizer
-with 30% of the period as the maximum and 0 as the minimum delay. The
-fakeram Liberty has no corners, so memory paths use the same figures at WC
-and BC. `make gls` runs the cases smoke and record_mix on the synthesized
-netlist of each build at the layout size, in Icarus, from X, with the
-project's own models of the fakeram macros, and fails on any unknown bit of
-an output that the specification defines in that cycle.
+multiplexers of the full-size RAMs. The loop run below times the pending
+registers and encoders at full size. Ports are timed against the clock at the
+reset synchronizer with 30% of the period as the maximum and 0 as the minimum
+delay. The fakeram Liberty has no corners, so memory paths use the same
+figures at WC and BC. `make gls` runs the cases smoke and record_mix on the
+synthesized netlist of each build at the layout size, in Icarus, from X,
+with the project's own models of the fakeram macros, and fails on any
+unknown bit of an output that the specification defines in that cycle.
+
+A third run, F_loop, lays out the critical loop of F alone at full size
+(1,024 hits, 256 channels, 64 bins): the walk, both contexts' cell banks and
+hit tables, and both pending registers with their encoders, held by the
+partition module `hrl_loop_partition` in `syn/`. It is built from the same
+config and SDC as F, with `HRL_UNIT=loop`. Its ports are timed against the
+clock pin of the flop that drives walk_ctl_active, with 20% or 60% of the
+period left to the neighboring unit depending on the logic it has between
+the port and its flops, and 0 as the minimum delay (Horley-TCE architecture,
+Loop partition). `make -C syn pnr-F_loop PNR_STEP=floorplan` stops the run
+after the floorplan. The full-size RAMs outside the loop (commit queue,
+rings, frame queue, payload and pointer tables) are timed only by
+`make synth`, with ideal clocks.
 
 Standard cells per module at the layout size, from a synthesis that keeps
 every module (`make -C syn pnr-cells`). The count is somewhat above that of
@@ -270,13 +284,18 @@ must stay below 40,000.
   from a context-0 bank read flop through the walk to the write data of a
   context-1 bank macro. The gate-enable path that failed in the previous
   revision no longer limits timing.
-- No layout holds the critical loop at full size. At 128 hits a frame the
-  pending registers and their encoders are 128 bits wide, so the loop from a
-  bank read through the encoder candidate to the walk's next-hit choice is
-  timed at 1,024 bits only by `make synth`, with ideal clocks. A layout of
-  hrl_walk, hrl_idstore and both hrl_pend at full size (about 25,000 cells)
-  needs a module that holds them and a port reference other than the reset
-  synchronizer (design review R4-5). Neither exists.
+- The full-size layout of the critical loop (run F_loop) has been
+  synthesized and floorplanned only. Placement and routing have not run,
+  because only one layout may run at a time on the shared machine, so no
+  routed layout times the 1,024-bit pending registers and encoders yet.
+- `hrl_loop_partition` repeats the connections of hrl_walk, hrl_idstore and
+  both hrl_pend in hrl_top by hand, because the testbench and the bound
+  checkers reach these units by their paths in hrl_top. No check compares
+  the two. The partition also keeps the 10 hit-number flops of
+  walk_emit_hit, which hrl_top drops because emit does not read them.
+- The port budgets of the loop partition are set by class (20% or 60% of the
+  period outside) from the logic each neighbor has between the port and its
+  flops. They are not taken from a timed layout of the neighbors.
 - Macro clock power rose with the clock-gate rule. A context's eight banks,
   hit table and pointer table are clocked in every cycle of its walk,
   although a slot of five cycles reads at most seven bank words and one row
