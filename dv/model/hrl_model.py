@@ -17,6 +17,7 @@ NUM_CHANNELS = 256
 NUM_BINS = 64
 MAX_HITS = 1024
 MAX_SAMPLES = 28
+DROPPED_MAX = 0xFFFF
 
 TYPE_NULL = 0x0
 TYPE_HIT = 0x1
@@ -354,6 +355,9 @@ def parse_frame(beats, tbin_shift, ovf_drop, sequence=0):
     if result.abort:
         result.dropped = headers
         result.hits = []
+
+    # the field holds at its top instead of wrapping
+    result.dropped = min(result.dropped, DROPPED_MAX)
     return result
 
 
@@ -471,7 +475,7 @@ def frame_record(result, first_after_reset):
              | result.tbin_shift << 48
              | (result.sequence & 0xFFFF) << 32
              | result.accepted << 16
-             | (result.dropped & 0xFFFF))
+             | result.dropped)
     word1 = (len(result.clusters) & 0xFFFF) << 48
     return word0, word1
 

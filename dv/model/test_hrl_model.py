@@ -350,6 +350,62 @@ def test_overflow_drop():
     assert (fields["accepted"], fields["dropped"], fields["clusters"]) == (0, 1025, 0)
 
 
+# DROPPED at the top of its field
+
+def reserved_hits(count):
+    return [header(7, 7, 1, reserved=1 << 30), 0] * count
+
+
+def frame_and_hits_dropped(frames, extra=()):
+    items = list(extra)
+    for words in frames:
+        items += frame_beats(words)
+    read = Read(hrl_model.REG_HITS_DROPPED)
+    model = Model(BUILD_F).run(items + [hrl_model.Quiesce(), read])
+    records = []
+    start = 0
+    for end, (_, last) in enumerate(model.epochs[0]):
+        if last:
+            records.append(decode_frame_f(model.epochs[0][start:end + 1])[2])
+            start = end + 1
+    return [frame_fields(record) for record in records], read.expected
+
+
+@pytest.mark.parametrize("count, dropped", [
+    (65534, 65534), (65535, 65535), (65536, 65535), (65537, 65535)])
+def test_dropped_stops_at_top(count, dropped):
+    words = hit_words(1, 1, [1]) + reserved_hits(count)
+    fields, hits_dropped = frame_and_hits_dropped([words])
+    assert (fields[0]["format"], fields[0]["accepted"], fields[0]["dropped"]) == (1, 1, dropped)
+    assert hits_dropped == dropped
+
+
+def test_dropped_stops_at_top_after_overflow():
+    words = overflow_hits(1024) + hit_words(7, 7, [1]) * 65537
+    fields, hits_dropped = frame_and_hits_dropped([words, hit_words(3, 3, [1])])
+    assert (fields[0]["overflow"], fields[0]["format"]) == (1, 0)
+    assert (fields[0]["accepted"], fields[0]["dropped"]) == (1024, 65535)
+    assert (fields[1]["accepted"], fields[1]["dropped"]) == (1, 0)
+    assert hits_dropped == 65535
+
+
+def test_dropped_stops_at_top_in_aborted_frame():
+    # 65,540 format drops and the header with COUNT 0 are parsed, the hit after it is not
+    words = (hit_words(1, 1, [1]) + reserved_hits(65540) + [header(5, 5, 0), 0]
+             + hit_words(9, 9, [1]))
+    fields, hits_dropped = frame_and_hits_dropped([words])
+    assert (fields[0]["abort"], fields[0]["format"]) == (1, 1)
+    assert (fields[0]["accepted"], fields[0]["dropped"]) == (0, 65535)
+    assert hits_dropped == 65535
+
+
+def test_hits_dropped_adds_field_as_sent():
+    frames = [reserved_hits(65537), hit_words(2, 2, [1]) + reserved_hits(2), reserved_hits(65535)]
+    fields, hits_dropped = frame_and_hits_dropped(frames)
+    assert [frame["dropped"] for frame in fields] == [65535, 2, 65535]
+    assert hits_dropped == 2 * 65535 + 2
+
+
 # output formats and registers
 
 def test_build_s_beats():
