@@ -184,6 +184,13 @@ traffic shape.
      - 50 frames of 0 to 1,024 hits back to back at full input rate, with
        output stalls of 500 to 30,000 cycles at random frame boundaries and
        inside input frames
+   * - stream_dropped_limit
+     - DROPPED at the top of its field: 1,024 kept hits and 65,541 dropped
+       after them under the keep policy, followed by a frame with one drop,
+       65,601 dropped headers in a frame aborted on a header with COUNT 0,
+       and exactly 65,535 drops made up of format drops, overflow drops and
+       a header with tlast. HITS_DROPPED is read after each group. Every hit
+       is two words long
 
 The flow_reset cases start every epoch with a one-hit frame, so a word is
 offered from the first edge after rst_n rises and meets the first cycle after

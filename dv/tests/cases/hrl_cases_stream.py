@@ -1,5 +1,6 @@
 """Data-stream cases: grid edges, collisions at every cluster position, cells left for the next
-frame, full frames, format fields, frames without hits, shift changes and long output stalls."""
+frame, full frames, format fields, frames without hits, shift changes, long output stalls and
+dropped counts at the top of their field."""
 
 import random
 
@@ -7,7 +8,8 @@ import hrl_frames as frames
 from hrl_cases import POLICY_DROP, case, check_registers
 from hrl_frames import (MAX_HITS, MAX_SAMPLES, NUM_BINS, NUM_CHANNELS, RAW_TIME_MAX, Frame,
                         InputHit, frame_of, make_hit, make_hits, null_frame)
-from hrl_model import HEADER_RESERVED_MASK, REG_CTRL, Stimulus, process_frame
+from hrl_model import (DROPPED_MAX, HEADER_RESERVED_MASK, REG_CTRL, REG_HITS_DROPPED, Stimulus,
+                       process_frame)
 
 FULL_SCALE = 0xFFFF
 MAX_SHIFT = 15
@@ -564,5 +566,67 @@ def stream_stall_alternate(build):
             stim.frame(frame)
             if rng.random() < 0.2:
                 stim.stall(rng.randint(500, MAX_STALL))
+    check_registers(stim)
+    return stim
+
+
+# dropped counts at the top of their field
+
+def short_hit(rng, cell):
+    return make_hit(rng, cell, samples=[rng.randrange(FULL_SCALE + 1)])
+
+
+def format_drops(rng, count):
+    """Two-word hits that fail the reserved-bit or the time-bin check, in turn."""
+    hits = []
+    for number in range(count):
+        if number % 2:
+            hit = short_hit(rng, (rng.randrange(NUM_CHANNELS), 0))
+            hit.raw_time = rng.randint(NUM_BINS, RAW_TIME_MAX)
+        else:
+            hit = frames.with_reserved_bit(short_hit(rng, (rng.randrange(NUM_CHANNELS), 5)),
+                                           rng.choice(reserved_bits()))
+        hits.append(hit)
+    return hits
+
+
+def kept_and_overflow(rng, drops_before, overflow_drops):
+    """1,024 kept hits with format drops among them, then the overflow hit and later hits."""
+    hits = [short_hit(rng, cell) for cell in frames.overflow_cells(MAX_HITS)]
+    for hit in format_drops(rng, drops_before):
+        hits.insert(rng.randrange(len(hits)), hit)
+    hits += [short_hit(rng, (rng.randrange(NUM_CHANNELS), rng.randrange(NUM_BINS)))
+             for _ in range(overflow_drops)]
+    return frame_of(hits)
+
+
+def read_hits_dropped(stim):
+    stim.quiesce()
+    stim.read(REG_HITS_DROPPED)
+
+
+@case
+def stream_dropped_limit(build):
+    rng = random.Random(409)
+    stim = Stimulus()
+    beyond = DROPPED_MAX + 1
+
+    # keep policy, the overflow hit and 65,540 hits after it dropped, then a frame with one drop
+    stim.frame(kept_and_overflow(rng, 0, beyond + 5))
+    stim.frame(frame_of(make_hits(rng, frames.mixed_cells(rng, 6)) + format_drops(rng, 1)))
+    read_hits_dropped(stim)
+
+    # 65,600 format drops, then loss of step on a header with COUNT 0 and hits after it
+    hits = make_hits(rng, frames.mixed_cells(rng, 3)) + format_drops(rng, beyond + 64)
+    hits.append(frames.with_count(make_hit(rng, (40, 40), count=4), 0))
+    hits += make_hits(rng, frames.mixed_cells(rng, 3))
+    stim.frame(frame_of(hits))
+    read_hits_dropped(stim)
+
+    # exactly 65,535 drops from the format checks, the overflow and a header with tlast
+    frame = kept_and_overflow(rng, 100, DROPPED_MAX - 101)
+    frame.add_word(short_hit(rng, (9, 9)).header())
+    stim.frame(frame)
+    stim.frame(frame_of(make_hits(rng, frames.mixed_cells(rng, 20))))
     check_registers(stim)
     return stim
