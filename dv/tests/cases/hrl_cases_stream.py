@@ -600,6 +600,17 @@ def kept_and_overflow(rng, drops_before, overflow_drops):
     return frame_of(hits)
 
 
+def parsed_headers(frame):
+    """Hit headers in a frame of well-formed hits, counted from the COUNT fields."""
+    words = [word for word, _ in frame.beats()]
+    index = 0
+    headers = 0
+    while index < len(words):
+        headers += 1
+        index += 1 + ((words[index] >> 24 & 0x1F) + 3) // 4
+    return headers
+
+
 def read_hits_dropped(stim):
     stim.quiesce()
     stim.read(REG_HITS_DROPPED)
@@ -626,6 +637,8 @@ def stream_dropped_limit(build):
     # exactly 65,535 drops from the format checks, the overflow and a header with tlast
     frame = kept_and_overflow(rng, 100, DROPPED_MAX - 101)
     frame.add_word(short_hit(rng, (9, 9)).header())
+    if parsed_headers(frame) - MAX_HITS != DROPPED_MAX:
+        raise ValueError("frame does not drop exactly 65,535 headers")
     stim.frame(frame)
     stim.frame(frame_of(make_hits(rng, frames.mixed_cells(rng, 20))))
     check_registers(stim)
