@@ -21,6 +21,12 @@ else
 $(error GLS_STAGE must be synth or final)
 endif
 
+# A netlist made in another work folder can be named for one build (GLS_NETLIST_S=path), and is
+# then read where it is, without a synthesis step.
+GLS_NETLIST_F ?=
+GLS_NETLIST_S ?=
+gls_input = $(or $(GLS_NETLIST_$(1)),$(call gls_netlist,$(1)))
+
 .PHONY: gls gls-F gls-S
 
 gls: gls-F gls-S
@@ -32,15 +38,21 @@ gls-F gls-S: gls-%:
 	@for tool in $(IVERILOG) $(VVP) $(PYTHON); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
-	if [ "$(GLS_STAGE)" = synth ]; then $(MAKE) -C syn pnr-synth-$*; fi
-	@test -s $(call gls_netlist,$*) || { echo "no netlist $(call gls_netlist,$*), run make pnr"; exit 1; }
-	@stale=$$(find $(call gls_rtl,$*) -newer $(call gls_netlist,$*) | head -n 1); \
-	  test -z "$$stale" || { echo "$(call gls_netlist,$*) is older than $$stale, run make pnr"; exit 1; }
+	if [ "$(GLS_STAGE)" = synth ] && [ -z "$(GLS_NETLIST_$*)" ]; then $(MAKE) -C syn pnr-synth-$*; fi
+	@test -s $(call gls_input,$*) || { echo "no netlist $(call gls_input,$*), run make pnr"; exit 1; }
+	@stale=$$(find $(call gls_rtl,$*) -newer $(call gls_input,$*) | head -n 1); \
+	  test -z "$$stale" || { echo "$(call gls_input,$*) is older than $$stale, run make pnr"; exit 1; }
+	@cells=$$(grep -ohE '^ *(fakeram7_[0-9x]+|ICG[A-Za-z0-9_]+) ' $(call gls_input,$*) | sort -u); \
+	  for cell in $$cells; do \
+	    model=$$(grep -lE "^module $$cell[ (]" $(GLS_MACRO_MODELS) $(GLS_CELL_DIR)/*RVT*.v) || \
+	      { echo "no model of $$cell in the files that the gate-level test reads"; exit 1; }; \
+	    echo "gls $* model of $$cell: $$model"; \
+	  done
 	rm -rf $(GLS_ROOT)/$*
 	mkdir -p $(GLS_ROOT)/$*
 	$(PYTHON) dv/model/hrl_mkcases.py --build $* --out $(GLS_ROOT)/$*/cases $(GLS_CASES)
 	$(IVERILOG) -g2012 $(if $(filter S,$*),-DHRL_BUILD_S) -s hrl_gls_tb -o $(GLS_ROOT)/$*/gls.vvp \
-	  dv/gls/hrl_gls_tb.sv $(GLS_MACRO_MODELS) $(call gls_netlist,$*) \
+	  dv/gls/hrl_gls_tb.sv $(GLS_MACRO_MODELS) $(call gls_input,$*) \
 	  $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v > $(GLS_ROOT)/$*/compile.log 2>&1 || \
 	  { tail -n 20 $(GLS_ROOT)/$*/compile.log; exit 1; }
 	@failed=0; for case in $(GLS_CASES); do \
