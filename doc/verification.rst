@@ -471,8 +471,8 @@ Other runs
    * - ``make pnr``
      - placement and routing of both builds at 128 hits a frame, see Layout
    * - ``make gls``
-     - the case smoke on the layout-size netlist of each build in Icarus,
-       see Layout
+     - the cases smoke and record_mix on the synthesized or routed
+       layout-size netlist of each build in Icarus, see Layout
 
 Layout
 ------
@@ -588,6 +588,10 @@ netlist of the layout run of each build (``1_2_yosys.v`` in ``build/pnr/<build>`
 size. The synthesis step is run first if the netlist is missing or older
 than the RTL. ``GLS_STAGE=final`` takes the routed netlist of the last
 ``make pnr`` instead, and fails if an RTL file is newer than that netlist.
+A netlist from another work folder is named for its build with
+``GLS_NETLIST_F`` or ``GLS_NETLIST_S`` (for example ``make gls-S
+GLS_STAGE=final GLS_NETLIST_S=<folder>/6_final.v``). It is read where it is,
+without the synthesis step, and with the same age check.
 The cases have at most 60 hits per frame, so their
 expected output is the same at both sizes, and the testbench fails on any
 frame with more than 128 hit headers.
@@ -598,7 +602,10 @@ project's own model of every fakeram7 shape used in ``dv/gls/``, since the
 platform's models either OR write data into the array or are empty black
 boxes. Each model is single-port with registered read data. Its contents start unknown, its output is unknown
 after a write and after a cycle without ce_in, and an unknown enable, write
-enable or address makes the whole array unknown.
+enable or address makes the whole array unknown. The clock gates (ICGx1 for
+flops, ICGx4 for macro rows) use the models of the flow. Before compiling,
+the target prints the model file of every fakeram7 and ICG cell type that
+the netlist instantiates, and fails if one has none.
 
 Every flop and memory word starts unknown and rst_n starts unknown, then is
 held low for four cycles. The testbench ``dv/gls/hrl_gls_tb.sv`` drives the
@@ -612,3 +619,56 @@ in the access phase of every read, with its cycle, and fails at the end if
 there is any. Inputs change 0.1 ns after the rising edge and outputs are sampled
 0.05 ns before it. The test prints PASS or FAIL, and the make target fails
 unless the log holds PASS and no FAIL.
+
+On this revision, with the ICGx4 gates on every macro row, both builds pass
+on their synthesized netlists at the layout size with no unknown output bit.
+The synthesized netlist of S is identical to the one that the layout of S
+started from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - macros and clock gates
+     - smoke
+     - record_mix
+   * - F, ``1_2_yosys.v``
+     - 16 fakeram7_2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25, 60 ICGx4,
+       2 ICGx1
+     - PASS, 61 beats
+     - PASS, 725 beats
+   * - S, ``1_2_yosys.v``
+     - 16 fakeram7_2048x39, 16 of 128x64, 28 ICGx4, 2 ICGx1
+     - PASS, 28 beats
+     - PASS, 152 beats
+   * - S, after clock tree synthesis (written from ``4_cts.odb``)
+     - as above, with the clock tree, tap cells and resized cells of the flow
+     - PASS, 28 beats
+     - PASS, 152 beats
+
+No routed netlist has been run, because no layout is routed.
+
+The test was shown to fail on faults put into copies of these netlists and
+of one memory model. Every fault failed each case that it was run on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - failure
+   * - F, m_axis_tdata bit 5 inverted at its output buffer
+     - mismatch at output beat 0
+   * - S, m_axis_tdata bit 3 inverted at its output buffer
+     - mismatch at output beat 0
+   * - F, reset pin of the m_axis_tvalid flop tied inactive
+     - m_axis_tvalid unknown in the first cycle of reset
+   * - F, pslverr driven unknown
+     - unknown pslverr from the first cycle after reset, then the first APB
+       access fails on it
+   * - F, m_axis_tlast driven unknown
+     - unknown m_axis_tlast from the first cycle after reset, then the
+       watchdog, because no output frame is seen to end (smoke only, the
+       record_mix run was stopped)
+   * - S, bit 0 of every word written to a fakeram7_128x64 made unknown
+     - unknown m_axis_tdata bit 0 in 13 cycles (smoke) and 79 cycles
+       (record_mix)

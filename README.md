@@ -131,7 +131,7 @@ measured it.
 | power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
 | layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after clock tree synthesis at WC worst setup slack +0.36 ps and hold +0.03 ps, after global routing +100.2 ps and +17.7 ps, no violation, 26 macro clock pins over the slew limit; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
-| gate-level test from X, layout-size netlist | PASS in both builds at 128 hits a frame, case smoke (61 and 28 output beats), on the revision before the context gate was narrowed. Cases smoke and record_mix (725 and 152 beats) passed with no unknown output bit at 256 hits a frame on the revision before that. Not run on this revision | PASS, control outputs known from the first cycle after reset | `make gls` |
+| gate-level test from X, layout-size netlist | PASS in both builds on this revision's synthesized netlists (`1_2_yosys.v`, ICGx4 gates on the 60 macro rows of F and 28 of S), cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit. S also passed on a copy of its netlist after clock tree synthesis. Six faults put into copies of the netlists and of one RAM model each fail it. No routed netlist has been run | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output over frames 10 to 209 as the
@@ -327,11 +327,11 @@ must stay below 40,000.
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
   caught by the testbench.
-- The gate-level test from X has not run on this revision's layout-size
-  netlist. Its last passes were at 128 hits a frame (smoke) before the
-  context gate was narrowed, and at 256 hits a frame (smoke and record_mix)
-  before that. The routed netlist has never been tested, because no layout
-  is routed.
+- The gate-level test from X has run on the synthesized netlists and, for S,
+  on a netlist after clock tree synthesis. No layout is routed, so a routed
+  netlist (`make gls GLS_STAGE=final`) has never been tested. The test runs
+  without delays, so it checks the function of the netlist from unknown state
+  and not its timing.
 - The half-hour aim for `.ci/run` is not shown. On a clean clone with an
   empty HOME it passed in 31 minutes (1,873 s), run with JOBS=4 on this
   8-core machine while a layout used six cores. It has not been timed on an
