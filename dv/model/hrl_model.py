@@ -572,7 +572,8 @@ class Registers:
         self.frames_in += 1
         self.frames_out += 1
         self.hits_accepted += result.accepted
-        self.hits_dropped += result.dropped
+        # the sum runs over the DROPPED field, which holds 16 bits
+        self.hits_dropped += result.dropped & 0xFFFF
         self.clusters += len(result.clusters)
         by_number = {hit.number: hit for hit in result.hits}
         self.collisions += sum(
