@@ -13,6 +13,15 @@ module hrl_tb #(
   localparam int unsigned QUIESCE_CYCLES = 200;
   localparam int unsigned POLL_GAP_CYCLES = 1;
 
+  // Consecutive accesses of the stimulus go out back to back, a few at a time, so that the read at
+  // the end of INIT still finds the bus within its lead.
+  localparam int unsigned APB_CHAIN_MAX = 4;
+
+  // after every second reset the first access is a CTRL write, read back and undone before INIT
+  // ends
+  localparam logic [31:0] RESET_CTRL_WRITE = 32'hFFFF_FFFF;
+  localparam logic [31:0] RESET_CTRL_READ = 32'h0000_010F;
+
   // INIT length from the specification rather than the design package
   localparam int unsigned INIT_LENGTH = 2048;
   localparam int unsigned INIT_READ_LEAD = 16;
@@ -24,6 +33,15 @@ module hrl_tb #(
   localparam longint PAYLOAD_RISE_CYCLES = 2;
   localparam longint EMIT_RISE_CYCLES = 12;
   localparam longint BUSY_HOLD_CYCLES = 1;
+
+  // A frame context holds frame k from a fill grant after its first word to a walk release before
+  // its last beat, and a walk slot starts 11 cycles after tlast at the earliest, so outside these
+  // windows CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE must read 0.
+  localparam int unsigned STATUS_CTX_BUSY = 1;
+  localparam int unsigned STATUS_WALK_ACTIVE = 8;
+  localparam int unsigned STATUS_SCRUB_ACTIVE = 9;
+  localparam longint WALK_START_CYCLES = 11;
+  localparam longint HOLD_END_CYCLES = 2;
 
   // background STATUS reads, in runs of back-to-back transfers
   localparam int unsigned STATUS_GAP_MIN = 20;
@@ -141,10 +159,10 @@ module hrl_tb #(
   longint unsigned             max_cycles = 20_000_000;
 
   // stimulus and expected beats, flat with one start index per epoch
-  stim_item_t                  stim                       [$];
-  logic            [OUT_W-1:0] expected_data              [$];
-  logic                        expected_last              [$];
-  int                          expected_epoch_start       [$];
+  stim_item_t                  stim                                [$];
+  logic            [OUT_W-1:0] expected_data                       [$];
+  logic                        expected_last                       [$];
+  int                          expected_epoch_start                [$];
   int                          out_fd;
 
   // shared state
@@ -156,6 +174,11 @@ module hrl_tb #(
   int unsigned                 resets_fired = 0;
   bit                          cut = 0;
   bit                          apb_lock = 0;
+  bit                          apb_chain_open = 0;
+  int unsigned                 apb_chain_length = 0;
+  longint unsigned             apb_accesses = 0;
+  longint unsigned             apb_back_to_back = 0;
+  longint unsigned             drain_clear_meets = 0;
   bit                          finished = 0;
   bit                          polling = 0;
 
@@ -219,6 +242,7 @@ module hrl_tb #(
   int                          frame_stored_word                   [$];
   int                          frame_epoch_start                   [$];
   longint                      busy_header                         [$];
+  longint                      busy_first_word                     [$];
   longint                      busy_tlast                          [$];
   longint                      busy_first_beat                     [$];
   longint                      busy_last_beat                      [$];
@@ -237,6 +261,10 @@ module hrl_tb #(
   longint unsigned             status_reads_emit = 0;
   longint unsigned             status_reads_payload = 0;
   longint unsigned             status_edge_reads                   [7];
+  longint unsigned             status_reads_ctx = 0;
+  longint unsigned             status_reads_walk = 0;
+  longint unsigned             status_reads_scrub = 0;
+  longint unsigned             status_reads_quiet = 0;
 
   function automatic void fail(input string reason);
     $display("FAIL %s: %s", case_name, reason);
@@ -397,25 +425,28 @@ module hrl_tb #(
   end
 
   // port values as the next rising edge samples them
-  logic             seen_in_reset;
-  logic             seen_probe_window;
-  int               seen_logic_cycle;
-  logic             seen_reset_handshake;
-  logic             seen_apb_access;
-  logic             seen_pwrite;
+  logic                  seen_in_reset;
+  logic                  seen_probe_window;
+  int                    seen_logic_cycle;
+  logic                  seen_reset_handshake;
+  logic                  seen_apb_access;
+  logic                  seen_pwrite;
   logic [APB_ADDR_W-1:0] seen_paddr;
-  logic             seen_in_beat;
-  logic             seen_in_valid;
-  logic             seen_in_last;
-  logic             seen_out_beat;
-  logic             seen_out_valid;
-  logic             seen_m_ready;
-  logic [OUT_W-1:0] seen_m_data;
-  logic             seen_m_last;
-  logic             seen_apb_done;
-  logic             seen_pready;
-  logic [     31:0] seen_prdata;
-  logic             seen_pslverr;
+  logic                  seen_in_beat;
+  logic                  seen_in_valid;
+  logic                  seen_in_last;
+  logic                  seen_out_beat;
+  logic                  seen_out_valid;
+  logic                  seen_m_ready;
+  logic [     OUT_W-1:0] seen_m_data;
+  logic                  seen_m_last;
+  logic                  seen_apb_done;
+  logic                  seen_pready;
+  logic [          31:0] seen_prdata;
+  logic                  seen_pslverr;
+  logic                  seen_apb_setup;
+  logic                  seen_release;
+  logic                  previous_apb_done;
 
   // Sample at the falling edge because Verilator may resume a process waiting on the rising edge
   // after the design flops have already updated.
@@ -426,20 +457,22 @@ module hrl_tb #(
     seen_reset_handshake = seen_in_reset && (s_axis_tvalid && s_axis_tready
         || m_axis_tvalid && m_axis_tready || psel && penable && pready);
     seen_apb_access = psel && penable;
-    seen_pwrite   = pwrite;
-    seen_paddr    = paddr;
-    seen_in_beat  = !seen_in_reset && s_axis_tvalid && s_axis_tready;
+    seen_pwrite = pwrite;
+    seen_paddr = paddr;
+    seen_in_beat = !seen_in_reset && s_axis_tvalid && s_axis_tready;
     seen_in_valid = s_axis_tvalid;
-    seen_in_last  = s_axis_tlast;
+    seen_in_last = s_axis_tlast;
     seen_out_beat = !seen_in_reset && m_axis_tvalid && m_axis_tready;
     seen_out_valid = !seen_in_reset && m_axis_tvalid;
-    seen_m_ready  = m_axis_tready;
-    seen_m_data   = m_axis_tdata;
-    seen_m_last   = m_axis_tlast;
+    seen_m_ready = m_axis_tready;
+    seen_m_data = m_axis_tdata;
+    seen_m_last = m_axis_tlast;
     seen_apb_done = !seen_in_reset && psel && penable && pready;
-    seen_pready   = pready;
-    seen_prdata   = prdata;
-    seen_pslverr  = pslverr;
+    seen_pready = pready;
+    seen_prdata = prdata;
+    seen_pslverr = pslverr;
+    seen_apb_setup = psel && !penable;
+    seen_release = dut.u_hrl_top_checker.walk_ctl_release;
   end
 
   // monitor: handshakes, output compare, backpressure, watchdog
@@ -448,7 +481,8 @@ module hrl_tb #(
 
     // nothing has been sampled before the first rising edge
     if (cycle == 1) begin
-      seen_in_beat  = 1'b0;
+      previous_apb_done = 1'b0;
+      seen_in_beat = 1'b0;
       seen_out_beat = 1'b0;
       seen_out_valid = 1'b0;
       seen_apb_done = 1'b0;
@@ -457,8 +491,11 @@ module hrl_tb #(
 
     // reset edges
     if (seen_reset_handshake)
-      fail($sformatf("handshake on a port while the logic is in reset, cycle %0d, %0d edges since release",
-                     cycle, release_edges));
+      fail($sformatf(
+           "handshake on a port while the logic is in reset, cycle %0d, %0d edges since release",
+           cycle,
+           release_edges
+           ));
     if (cycle > 1 && seen_probe_window && !seen_in_valid)
       fail($sformatf("no word offered on s_axis while rst_n is low, cycle %0d", cycle));
     if (seen_in_reset && !seen_probe_window && seen_in_valid) words_in_sync_cycle++;
@@ -477,6 +514,15 @@ module hrl_tb #(
     if (rate_open) count_rate_cycle();
 
     if (seen_apb_done && !polling && !status_polling) last_activity_cycle = cycle;
+
+    // accesses with no idle cycle before the next setup phase, and DRAIN_MAX cleared in the cycle
+    // in which a walk ends
+    if (!seen_in_reset && previous_apb_done && seen_apb_setup) apb_back_to_back++;
+    if (seen_apb_done) apb_accesses++;
+    if (seen_apb_done && seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_DRAIN_MAX[APB_ADDR_W-1:2]
+        && seen_release)
+      drain_clear_meets++;
+    previous_apb_done = seen_apb_done;
 
     if (out_epoch_written != out_epoch) begin
       $fdisplay(out_fd, "P");
@@ -648,6 +694,7 @@ module hrl_tb #(
   function automatic void start_busy_epoch();
     busy_epoch++;
     busy_header.delete();
+    busy_first_word.delete();
     busy_tlast.delete();
     busy_first_beat.delete();
     busy_last_beat.delete();
@@ -662,6 +709,7 @@ module hrl_tb #(
     if (seen_in_beat) begin
       if (busy_in_word == 0) begin
         busy_header.push_back(-1);
+        busy_first_word.push_back(longint'(cycle));
         busy_tlast.push_back(-1);
         busy_first_beat.push_back(-1);
         busy_last_beat.push_back(-1);
@@ -782,6 +830,55 @@ module hrl_tb #(
            ));
     if ((value & STATUS_ZERO_BITS) !== '0)
       fail($sformatf("STATUS %h in cycle %0d: a reserved bit is set", value, now));
+    check_status_quiet(value, now);
+  endfunction
+
+  function automatic void check_status_quiet(input logic [31:0] value, input longint now);
+    bit ctx_quiet[NUM_CTX] = '{default: 1'b1};
+    bit walk_quiet = 1'b1;
+    bit closed;
+    if (value[STATUS_CTX_BUSY+:NUM_CTX] !== '0) status_reads_ctx++;
+    if (value[STATUS_WALK_ACTIVE] === 1'b1) status_reads_walk++;
+    if (value[STATUS_SCRUB_ACTIVE] === 1'b1) status_reads_scrub++;
+
+    for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
+      closed = busy_last_beat[frame] >= 0 && now >= busy_last_beat[frame] + HOLD_END_CYCLES;
+      if (!closed && now > busy_first_word[frame]) ctx_quiet[frame%NUM_CTX] = 1'b0;
+      if (!closed && busy_tlast[frame] >= 0 && now >= busy_tlast[frame] + WALK_START_CYCLES)
+        walk_quiet = 1'b0;
+    end
+    if (ctx_quiet[0] && ctx_quiet[1]) status_reads_quiet++;
+
+    for (int context_index = 0; context_index < NUM_CTX; context_index++) begin
+      if (ctx_quiet[context_index] && value[STATUS_CTX_BUSY+context_index] !== 1'b0)
+        fail($sformatf(
+             "STATUS %h in cycle %0d: CTX_BUSY of context %0d set with no frame in it%s",
+             value,
+             now,
+             context_index,
+             busy_events(
+                 busy_tlast.size() - 1
+             )
+             ));
+    end
+    if (walk_quiet && value[STATUS_WALK_ACTIVE] !== 1'b0)
+      fail($sformatf(
+           "STATUS %h in cycle %0d: WALK_ACTIVE set with no frame that can be walked%s",
+           value,
+           now,
+           busy_events(
+               busy_tlast.size() - 1
+           )
+           ));
+    if (ctx_quiet[0] && ctx_quiet[1] && value[STATUS_SCRUB_ACTIVE] !== 1'b0)
+      fail($sformatf(
+           "STATUS %h in cycle %0d: SCRUB_ACTIVE set with no frame in a context%s",
+           value,
+           now,
+           busy_events(
+               busy_tlast.size() - 1
+           )
+           ));
   endfunction
 
   // apb master, shared by the sequencer and the reset controller
@@ -798,15 +895,51 @@ module hrl_tb #(
       return;
     end
     apb_lock = 1'b1;
-    apb_phases(write, addr, wdata, strb, generation, rdata, error, aborted);
+    apb_phases(write, addr, wdata, strb, generation, 1'b0, rdata, error, aborted);
     apb_lock = 1'b0;
   endtask
 
-  // setup, access and one idle cycle, with the lock held by the caller
+  // A sequencer access that another one follows keeps psel and the lock, and the next setup phase
+  // comes in the cycle after this access phase.
+  task automatic apb_item_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                                   input logic [31:0] wdata, input logic [3:0] strb,
+                                   input bit chain_next, output logic [31:0] rdata,
+                                   output bit error, output bit aborted);
+    int unsigned generation = resets_fired;
+    bit chain;
+    aborted = 1'b0;
+    rdata   = '0;
+    error   = 1'b0;
+    if (!apb_chain_open) begin
+      while (apb_lock) @(posedge clk);
+      if (resets_fired != generation) begin
+        aborted = 1'b1;
+        return;
+      end
+      apb_lock = 1'b1;
+      apb_chain_length = 0;
+    end
+    apb_chain_length++;
+    chain = chain_next && apb_chain_length < APB_CHAIN_MAX;
+    apb_phases(write, addr, wdata, strb, generation, chain, rdata, error, aborted);
+    apb_chain_open = chain && !aborted;
+    if (!apb_chain_open) apb_lock = 1'b0;
+  endtask
+
+  task automatic apb_close_chain();
+    if (!apb_chain_open) return;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+    apb_chain_open = 1'b0;
+    apb_lock = 1'b0;
+  endtask
+
+  // setup, access and one idle cycle unless chained, with the lock held by the caller
   task automatic apb_phases(input bit write, input logic [APB_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, input logic [3:0] strb,
-                            input int unsigned generation, output logic [31:0] rdata,
-                            output bit error, output bit aborted);
+                            input int unsigned generation, input bit chain,
+                            output logic [31:0] rdata, output bit error, output bit aborted);
     aborted = 1'b0;
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -824,6 +957,7 @@ module hrl_tb #(
     if (resets_fired != generation) aborted = 1'b1;
     rdata = seen_prdata;
     error = seen_pslverr;
+    if (chain && !aborted) return;
     psel    <= 1'b0;
     penable <= 1'b0;
     @(posedge clk);
@@ -836,6 +970,11 @@ module hrl_tb #(
 
   function automatic bit epoch_cut(input int unsigned generation);
     return resets_fired != generation;
+  endfunction
+
+  function automatic bit is_access(input int index);
+    if (index >= stim.size()) return 1'b0;
+    return stim[index].kind inside {ITEM_WRITE, ITEM_READ, ITEM_ERROR};
   endfunction
 
   // cycles from the first to the last accept of the window, both included
@@ -888,8 +1027,8 @@ module hrl_tb #(
     #(CLOCK_PERIOD / 4);
     rst_n = 1'b0;
     s_axis_tvalid = 1'b1;
-    s_axis_tdata  = RESET_PROBE_WORD;
-    s_axis_tlast  = 1'b1;
+    s_axis_tdata = RESET_PROBE_WORD;
+    s_axis_tlast = 1'b1;
     if (new_epoch) begin
       out_epoch++;
       start_busy_epoch();
@@ -905,6 +1044,9 @@ module hrl_tb #(
     // start the first access at once, so that it falls in the first cycle out of reset
     while (apb_lock) @(posedge clk);
     cut = 1'b0;
+    if (resets_fired % 2 == 1) begin
+      write_ctrl_after_reset();
+    end
     apb_transfer(1'b0, REG_ID, '0, '0, rdata, error, aborted);
     if (!aborted && (error || rdata !== ID_EXPECTED))
       fail($sformatf("ID after reset: %h, pslverr %0d", rdata, error));
@@ -912,6 +1054,39 @@ module hrl_tb #(
     apb_transfer(1'b0, REG_STATUS, '0, '0, rdata, error, aborted);
     if (!aborted && (error || !rdata[0]))
       fail($sformatf("STATUS after reset: %h, pslverr %0d, INIT_BUSY expected", rdata, error));
+  endtask
+
+  // The lock is held from the write to the write back of the reset value, so no access of the
+  // stimulus sees the written value.
+  task automatic write_ctrl_after_reset();
+    int unsigned generation = resets_fired;
+    logic [31:0] rdata;
+    bit error;
+    bit aborted;
+    apb_lock = 1'b1;
+    apb_phases(1'b1, REG_CTRL, RESET_CTRL_WRITE, 4'hF, generation, 1'b1, rdata, error, aborted);
+    if (!aborted && error) fail("CTRL write in the first cycle out of reset: pslverr");
+    if (!aborted) begin
+      apb_phases(1'b0, REG_CTRL, '0, '0, generation, 1'b1, rdata, error, aborted);
+      if (!aborted && (error || rdata !== RESET_CTRL_READ))
+        fail($sformatf(
+             "CTRL after a write in the first cycle out of reset: %h, pslverr %0d, expected %h",
+             rdata,
+             error,
+             RESET_CTRL_READ
+             ));
+    end
+    if (!aborted) begin
+      apb_phases(1'b1, REG_CTRL, '0, 4'hF, generation, 1'b1, rdata, error, aborted);
+      if (!aborted && error) fail("CTRL write back after reset: pslverr");
+    end
+    if (!aborted) begin
+      apb_phases(1'b0, REG_CTRL, '0, '0, generation, 1'b0, rdata, error, aborted);
+      if (!aborted && (error || rdata !== '0))
+        fail($sformatf("CTRL after the write back of its reset value: %h, pslverr %0d", rdata, error
+             ));
+    end
+    apb_lock = 1'b0;
   endtask
 
   // The bus is taken a few cycles ahead, so that no other access can delay the setup phase. The
@@ -923,11 +1098,12 @@ module hrl_tb #(
     wait (resets_fired != generation || release_edges + INIT_READ_LEAD >= INIT_LENGTH);
     while (apb_lock && resets_fired == generation) @(posedge clk);
     if (resets_fired != generation) return;
-    if (release_edges > INIT_LENGTH) fail("APB busy at the end of INIT, the access cannot be placed");
+    if (release_edges > INIT_LENGTH)
+      fail("APB busy at the end of INIT, the access cannot be placed");
     apb_lock = 1'b1;
     wait (resets_fired != generation || release_edges == INIT_LENGTH + 1);
     if (resets_fired == generation)
-      apb_phases(1'b0, REG_STATUS, '0, '0, generation, rdata, error, aborted);
+      apb_phases(1'b0, REG_STATUS, '0, '0, generation, 1'b0, rdata, error, aborted);
     apb_lock = 1'b0;
   endtask
 
@@ -1042,14 +1218,16 @@ module hrl_tb #(
   end
 
   // sequencer
-  task automatic run_item(input stim_item_t item, input int unsigned generation);
+  task automatic run_item(input stim_item_t item, input int unsigned generation,
+                          input bit chain_next);
     logic [31:0] rdata;
     bit error;
     bit aborted;
     case (item.kind)
       ITEM_BEAT:  send_beat(item.data, item.last, in_beats_epoch == 0, generation);
       ITEM_WRITE: begin
-        apb_transfer(1'b1, item.addr, item.value, item.strb, rdata, error, aborted);
+        apb_item_transfer(1'b1, item.addr, item.value, item.strb, chain_next, rdata, error,
+                          aborted);
         if (!aborted && error != !apb_mapped(item.addr))
           fail($sformatf("stim line %0d: write %h pslverr %0d", item.line, item.addr, error));
       end
@@ -1061,7 +1239,7 @@ module hrl_tb #(
         end
       end
       ITEM_READ: begin
-        apb_transfer(1'b0, item.addr, '0, '0, rdata, error, aborted);
+        apb_item_transfer(1'b0, item.addr, '0, '0, chain_next, rdata, error, aborted);
         if (!aborted && (error || (rdata & item.mask) !== item.value))
           fail($sformatf(
                "stim line %0d: read %h expected %h mask %h, seen %h pslverr %0d",
@@ -1074,7 +1252,7 @@ module hrl_tb #(
                ));
       end
       ITEM_ERROR: begin
-        apb_transfer(1'b0, item.addr, '0, '0, rdata, error, aborted);
+        apb_item_transfer(1'b0, item.addr, '0, '0, chain_next, rdata, error, aborted);
         if (!aborted && (!error || rdata !== '0))
           fail($sformatf(
                "stim line %0d: read %h expected an error, seen %h pslverr %0d",
@@ -1161,18 +1339,18 @@ module hrl_tb #(
     void'($urandom(seed));
     status_random_state = seed * 32'h9E37_79B9 | 32'h1;
 
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata  = '0;
-    s_axis_tlast  = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
+    s_axis_tvalid       = 1'b0;
+    s_axis_tdata        = '0;
+    s_axis_tlast        = 1'b0;
+    psel                = 1'b0;
+    penable             = 1'b0;
+    pwrite              = 1'b0;
+    paddr               = '0;
+    pwdata              = '0;
+    pstrb               = '0;
+    pprot               = '0;
 
-    out_fd        = $fopen(out_path, "w");
+    out_fd              = $fopen(out_path, "w");
     if (out_fd == 0) fail($sformatf("cannot write %s", out_path));
     read_stim({case_dir, "/stim.txt"});
     read_expected({case_dir, "/expected.txt"});
@@ -1182,6 +1360,7 @@ module hrl_tb #(
     generation = resets_fired;
     foreach (stim[i]) begin
       stim_line = stim[i].line;
+      if (!is_access(i) || epoch_cut(generation)) apb_close_chain();
       // tvalid stays high between beats, so only a different item lowers it, and the probe word of
       // a reset is left alone
       if (stim[i].kind != ITEM_BEAT && !epoch_cut(generation)) s_axis_tvalid <= 1'b0;
@@ -1200,11 +1379,12 @@ module hrl_tb #(
           fail($sformatf("stim line %0d: T window cut by a reset", stim[i].line));
         if (rate_open) fail($sformatf("stim line %0d: M window cut by a reset", stim[i].line));
         in_beats_epoch = 0;
-        in_frame_open = 0;
+        in_frame_open  = 0;
       end else if (!epoch_cut(generation)) begin
-        run_item(stim[i], generation);
+        run_item(stim[i], generation, is_access(i + 1));
       end
     end
+    apb_close_chain();
     if (trigger_armed) fail("X without a following P");
     if (window_left != 0) fail("T window not filled by the stimulus");
     s_axis_tvalid <= 1'b0;
@@ -1220,6 +1400,11 @@ module hrl_tb #(
         case_name, resets_fired + 1, words_in_sync_cycle, init_ends, init_end_reads);
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
+    $display("apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle",
+             case_name, apb_accesses, apb_back_to_back, drain_clear_meets);
+    $display(
+        "status bits %s: %0d reads with CTX_BUSY, %0d with WALK_ACTIVE, %0d with SCRUB_ACTIVE, %0d with both contexts empty",
+        case_name, status_reads_ctx, status_reads_walk, status_reads_scrub, status_reads_quiet);
     $display(
         "status %s: %0d reads, %0d with EMIT_BUSY, %0d with PAYLOAD_BUSY, on the edges: header+%0d %0d, header+%0d %0d, tlast+%0d %0d, tlast+%0d %0d, first beat %0d, last beat+%0d %0d, last beat+%0d %0d",
         case_name, status_reads, status_reads_emit, status_reads_payload, PAYLOAD_RISE_CYCLES - 1,
