@@ -142,10 +142,44 @@ traffic shape.
      - STATUS and FRAMES_IN at idle after loads of every kind, STATUS bits
        fixed at zero read in mid-frame, under a stalled output and with null
        frames queued, then STATUS at idle after the rings were full
+   * - ctl_reset_values
+     - every register read during INIT after a FILL, WALK, EMIT, LAST and
+       SCRUB reset and after a reset inside INIT, each following traffic that
+       moved CTRL, every counter and both drain registers away from reset
+   * - ctl_address_map
+     - a read of every unmapped word and a write of all ones to it, with CTRL,
+       DRAIN_MAX and FRAMES_IN read every 16 writes, writes of zero, all ones
+       and two byte lanes to every read-only register, mapped reads through
+       each value of paddr bits 1:0, then counters that count on
+   * - ctl_back_to_back
+     - 600 random accesses back to back at idle (writes read back in the next
+       transfer, errors next to mapped accesses, read-only writes), then
+       accesses between the words of frames in flight
+   * - ctl_drain_clear
+     - a DRAIN_MAX write moved in steps of one access across the release of a
+       frame of 0 to 4 hits. The write can fall either side of the release, so
+       the read after it compares only the bits outside that frame's drain,
+       which the earlier maximum of 101 sets
+   * - ctl_config_drain
+     - CTRL written before every frame while earlier frames wait, walk and
+       leave behind a 15,000-cycle output stall, with 1,027-hit frames under
+       either overflow policy and frames built for a larger shift, then the
+       same with random output stalls
+   * - ctl_dropped_wrap
+     - one frame with 65,539 dropped hit headers, so DROPPED and HITS_DROPPED
+       pass 16 bits
 
 The flow_reset cases start every epoch with a one-hit frame, so a word is
 offered from the first edge after rst_n rises and meets the first cycle after
-INIT.
+INIT. After every second reset the first access is a CTRL write of all ones,
+which completes in the first cycle out of reset. CTRL is read back as
+0x0000_010F, written back to 0 and read again before the ID read.
+
+Consecutive register accesses of a case go out back to back, up to four in a
+row, so the setup phase of one transfer directly follows the access phase of
+the one before. Each case prints an ``apb`` line with the accesses, those back
+to back, and the DRAIN_MAX writes whose access phase fell in a walk release
+cycle.
 
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
@@ -163,6 +197,13 @@ and checks EMIT_BUSY, PAYLOAD_BUSY and the reserved bits of every STATUS read
 against the rules of that section, whichever process made the read. Each case
 prints a ``status`` line with the number of reads and the reads that fell on
 each edge of the busy windows.
+
+CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE follow internal events, so the
+testbench checks only where they must read 0. CTX_BUSY of context k mod 2 can
+be set only from the cycle after the first word of frame k is accepted to
+cycle L(k) + 1, WALK_ACTIVE only from cycle T(k) + 11 of some frame to its
+cycle L(k) + 1, and SCRUB_ACTIVE only where CTX_BUSY of some context can be
+set. A ``status bits`` line gives the reads with each bit set.
 
 Reset edges
 -----------
