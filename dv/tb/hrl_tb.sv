@@ -179,6 +179,11 @@ module hrl_tb #(
   longint unsigned             apb_accesses = 0;
   longint unsigned             apb_back_to_back = 0;
   longint unsigned             drain_clear_meets = 0;
+  longint unsigned             ctrl_write_cycle = 0;
+  longint unsigned             frame_start_cycle = 0;
+  bit                          frame_start_due = 1;
+  longint unsigned             ctrl_writes_before_start = 0;
+  longint unsigned             ctrl_writes_after_start = 0;
   bit                          finished = 0;
   bit                          polling = 0;
 
@@ -523,6 +528,20 @@ module hrl_tb #(
         && seen_release)
       drain_clear_meets++;
     previous_apb_done = seen_apb_done;
+
+    // CTRL writes in the cycle before the first word of a frame and two cycles after it
+    if (seen_in_reset) frame_start_due = 1'b1;
+    if (seen_apb_done && seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2]) begin
+      ctrl_write_cycle = cycle;
+      if (!frame_start_due && cycle == frame_start_cycle + 2) ctrl_writes_after_start++;
+    end
+    if (seen_in_beat) begin
+      if (frame_start_due) begin
+        frame_start_cycle = cycle;
+        if (ctrl_write_cycle + 1 == cycle) ctrl_writes_before_start++;
+      end
+      frame_start_due = seen_in_last;
+    end
 
     if (out_epoch_written != out_epoch) begin
       $fdisplay(out_fd, "P");
@@ -900,11 +919,12 @@ module hrl_tb #(
   endtask
 
   // A sequencer access that another one follows keeps psel and the lock, and the next setup phase
-  // comes in the cycle after this access phase.
+  // comes in the cycle after this access phase. A stream word that follows is offered in that
+  // cycle too, so a CTRL write can land in the cycle before the first word of a frame.
   task automatic apb_item_transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
                                    input logic [31:0] wdata, input logic [3:0] strb,
-                                   input bit chain_next, output logic [31:0] rdata,
-                                   output bit error, output bit aborted);
+                                   input bit chain_next, input bit beat_next,
+                                   output logic [31:0] rdata, output bit error, output bit aborted);
     int unsigned generation = resets_fired;
     bit chain;
     aborted = 1'b0;
@@ -921,7 +941,11 @@ module hrl_tb #(
     end
     apb_chain_length++;
     chain = chain_next && apb_chain_length < APB_CHAIN_MAX;
-    apb_phases(write, addr, wdata, strb, generation, chain, rdata, error, aborted);
+    apb_phases(write, addr, wdata, strb, generation, chain || beat_next, rdata, error, aborted);
+    if (!chain && beat_next && !aborted) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
     apb_chain_open = chain && !aborted;
     if (!apb_chain_open) apb_lock = 1'b0;
   endtask
@@ -975,6 +999,11 @@ module hrl_tb #(
   function automatic bit is_access(input int index);
     if (index >= stim.size()) return 1'b0;
     return stim[index].kind inside {ITEM_WRITE, ITEM_READ, ITEM_ERROR};
+  endfunction
+
+  function automatic bit is_beat(input int index);
+    if (index >= stim.size()) return 1'b0;
+    return stim[index].kind == ITEM_BEAT;
   endfunction
 
   // cycles from the first to the last accept of the window, both included
@@ -1219,15 +1248,15 @@ module hrl_tb #(
 
   // sequencer
   task automatic run_item(input stim_item_t item, input int unsigned generation,
-                          input bit chain_next);
+                          input bit chain_next, input bit beat_next);
     logic [31:0] rdata;
     bit error;
     bit aborted;
     case (item.kind)
       ITEM_BEAT:  send_beat(item.data, item.last, in_beats_epoch == 0, generation);
       ITEM_WRITE: begin
-        apb_item_transfer(1'b1, item.addr, item.value, item.strb, chain_next, rdata, error,
-                          aborted);
+        apb_item_transfer(1'b1, item.addr, item.value, item.strb, chain_next, beat_next, rdata,
+                          error, aborted);
         if (!aborted && error != !apb_mapped(item.addr))
           fail($sformatf("stim line %0d: write %h pslverr %0d", item.line, item.addr, error));
       end
@@ -1239,7 +1268,7 @@ module hrl_tb #(
         end
       end
       ITEM_READ: begin
-        apb_item_transfer(1'b0, item.addr, '0, '0, chain_next, rdata, error, aborted);
+        apb_item_transfer(1'b0, item.addr, '0, '0, chain_next, beat_next, rdata, error, aborted);
         if (!aborted && (error || (rdata & item.mask) !== item.value))
           fail($sformatf(
                "stim line %0d: read %h expected %h mask %h, seen %h pslverr %0d",
@@ -1252,7 +1281,7 @@ module hrl_tb #(
                ));
       end
       ITEM_ERROR: begin
-        apb_item_transfer(1'b0, item.addr, '0, '0, chain_next, rdata, error, aborted);
+        apb_item_transfer(1'b0, item.addr, '0, '0, chain_next, beat_next, rdata, error, aborted);
         if (!aborted && (!error || rdata !== '0))
           fail($sformatf(
                "stim line %0d: read %h expected an error, seen %h pslverr %0d",
@@ -1381,7 +1410,7 @@ module hrl_tb #(
         in_beats_epoch = 0;
         in_frame_open  = 0;
       end else if (!epoch_cut(generation)) begin
-        run_item(stim[i], generation, is_access(i + 1));
+        run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
       end
     end
     apb_close_chain();
@@ -1400,8 +1429,10 @@ module hrl_tb #(
         case_name, resets_fired + 1, words_in_sync_cycle, init_ends, init_end_reads);
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
-    $display("apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle",
-             case_name, apb_accesses, apb_back_to_back, drain_clear_meets);
+    $display(
+        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d two cycles after it",
+        case_name, apb_accesses, apb_back_to_back, drain_clear_meets, ctrl_writes_before_start,
+        ctrl_writes_after_start);
     $display(
         "status bits %s: %0d reads with CTX_BUSY, %0d with WALK_ACTIVE, %0d with SCRUB_ACTIVE, %0d with both contexts empty",
         case_name, status_reads_ctx, status_reads_walk, status_reads_scrub, status_reads_quiet);
