@@ -165,6 +165,10 @@ traffic shape.
        leave behind a 15,000-cycle output stall, with 1,027-hit frames under
        either overflow policy and frames built for a larger shift, then the
        same with random output stalls
+   * - ctl_config_edge
+     - CTRL written in the cycle before the first word of a frame, some of
+       which start with null words, and written again two cycles after that
+       word, with 1,025-hit frames under either overflow policy
    * - ctl_dropped_wrap
      - one frame with 65,539 dropped hit headers, so DROPPED and HITS_DROPPED
        pass 16 bits
@@ -177,9 +181,11 @@ which completes in the first cycle out of reset. CTRL is read back as
 
 Consecutive register accesses of a case go out back to back, up to four in a
 row, so the setup phase of one transfer directly follows the access phase of
-the one before. Each case prints an ``apb`` line with the accesses, those back
-to back, and the DRAIN_MAX writes whose access phase fell in a walk release
-cycle.
+the one before. An input word that follows an access is offered in the cycle
+after its access phase. Each case prints an ``apb`` line with the accesses,
+those back to back, the DRAIN_MAX writes whose access phase fell in a walk
+release cycle, and the CTRL writes in the cycle before the first word of a
+frame and two cycles after it.
 
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component

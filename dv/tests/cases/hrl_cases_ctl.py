@@ -264,3 +264,33 @@ def ctl_dropped_wrap(build):
     stim.frame(frames.random_frame(rng, 10))
     check_registers(stim)
     return stim
+
+
+@case
+def ctl_config_edge(build):
+    rng = random.Random(407)
+    stim = Stimulus()
+    stim.traffic(0, 0)
+
+    # CTRL written in the cycle before the first word of a frame and again two cycles after it,
+    # from an idle engine so the first word is taken at once
+    for index in range(30):
+        shift = rng.randrange(4)
+        policy = rng.choice((0, POLICY_DROP))
+        if index % 6 == 5:
+            cells = frames.overflow_cells(MAX_HITS + 1)
+            frame = frame_of([make_hit(rng, cell, shift=shift, count=1) for cell in cells])
+        else:
+            frame = frames.random_frame(rng, rng.randint(1, 40), shift=shift)
+        if index % 3 == 1:
+            # the first word is a null word, which takes the sample all the same
+            frame.words[0:0] = [0] * rng.randint(1, 3)
+        beats = frame.beats()
+        stim.quiesce()
+        stim.write(REG_CTRL, policy | shift)
+        stim.beats(beats[:1])
+        stim.write(REG_CTRL, (policy ^ POLICY_DROP) | (shift + 1 + rng.randrange(15)) % 16)
+        stim.beats(beats[1:])
+    stim.write(REG_CTRL, 0)
+    check_registers(stim)
+    return stim
