@@ -172,6 +172,9 @@ traffic shape.
    * - ctl_dropped_wrap
      - one frame with 65,539 dropped hit headers, so DROPPED and HITS_DROPPED
        pass 16 bits
+   * - ctl_counter_width
+     - 300 aborted one-word frames and 300 collision hits, so ABORTS and
+       COLLISIONS pass 8 bits
 
 The flow_reset cases start every epoch with a one-hit frame, so a word is
 offered from the first edge after rst_n rises and meets the first cycle after

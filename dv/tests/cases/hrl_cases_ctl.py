@@ -294,3 +294,18 @@ def ctl_config_edge(build):
     stim.write(REG_CTRL, 0)
     check_registers(stim)
     return stim
+
+
+@case
+def ctl_counter_width(build):
+    rng = random.Random(408)
+    stim = Stimulus()
+    stim.traffic(0, 0)
+
+    # ABORTS and COLLISIONS past 8 bits
+    for _ in range(300):
+        stim.frame(frames.reserved_type([], [], rng.choice((0x2, 0x8, 0xF)), rng))
+    cell = (rng.randrange(frames.NUM_CHANNELS), rng.randrange(frames.NUM_BINS))
+    stim.frame(frame_of([make_hit(rng, cell, count=1) for _ in range(301)]))
+    check_registers(stim)
+    return stim
