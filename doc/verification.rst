@@ -156,8 +156,8 @@ traffic shape.
        transfer, errors next to mapped accesses, read-only writes), then
        accesses between the words of frames in flight
    * - ctl_drain_clear
-     - a DRAIN_MAX write moved in steps of one access across the release of a
-       frame of 0 to 4 hits. The write can fall either side of the release, so
+     - a DRAIN_MAX write moved cycle by cycle across the release of a frame
+       of 0 to 3 hits. The write can fall either side of the release, so
        the read after it compares only the bits outside that frame's drain,
        which the earlier maximum of 101 sets
    * - ctl_config_drain

@@ -856,6 +856,7 @@ module hrl_tb #(
     bit ctx_quiet[NUM_CTX] = '{default: 1'b1};
     bit walk_quiet = 1'b1;
     bit closed;
+    string newest = busy_events(busy_tlast.size() - 1);
     if (value[STATUS_CTX_BUSY+:NUM_CTX] !== '0) status_reads_ctx++;
     if (value[STATUS_WALK_ACTIVE] === 1'b1) status_reads_walk++;
     if (value[STATUS_SCRUB_ACTIVE] === 1'b1) status_reads_scrub++;
@@ -875,9 +876,7 @@ module hrl_tb #(
              value,
              now,
              context_index,
-             busy_events(
-                 busy_tlast.size() - 1
-             )
+             newest
              ));
     end
     if (walk_quiet && value[STATUS_WALK_ACTIVE] !== 1'b0)
@@ -885,18 +884,14 @@ module hrl_tb #(
            "STATUS %h in cycle %0d: WALK_ACTIVE set with no frame that can be walked%s",
            value,
            now,
-           busy_events(
-               busy_tlast.size() - 1
-           )
+           newest
            ));
     if (ctx_quiet[0] && ctx_quiet[1] && value[STATUS_SCRUB_ACTIVE] !== 1'b0)
       fail($sformatf(
            "STATUS %h in cycle %0d: SCRUB_ACTIVE set with no frame in a context%s",
            value,
            now,
-           busy_events(
-               busy_tlast.size() - 1
-           )
+           newest
            ));
   endfunction
 
