@@ -218,9 +218,9 @@ traffic shape.
      - CTRL written in the cycle before the first word of a frame, some of
        which start with null words, and written again two cycles after that
        word, with 1,025-hit frames under either overflow policy
-   * - ctl_dropped_wrap
-     - one frame with 65,539 dropped hit headers, so DROPPED and HITS_DROPPED
-       pass 16 bits
+   * - ctl_dropped_limit
+     - one frame with 65,539 dropped hit headers, so DROPPED stops at 65,535
+       and HITS_DROPPED adds the held value
    * - ctl_counter_width
      - 300 aborted one-word frames and 300 collision hits, so ABORTS and
        COLLISIONS pass 8 bits

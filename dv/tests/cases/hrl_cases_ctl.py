@@ -20,7 +20,7 @@ READ_ONLY = (REG_ID, REG_VERSION, REG_STATUS, REG_FRAMES_IN, REG_FRAMES_OUT, REG
 # every CTRL field away from its reset value
 CTRL_LOADED = POLICY_DROP | 1
 
-LONG_CASES.add("ctl_dropped_wrap")
+LONG_CASES.add("ctl_dropped_limit")
 
 
 def unmapped_words():
@@ -251,7 +251,7 @@ def ctl_config_drain(build):
 
 
 @case
-def ctl_dropped_wrap(build):
+def ctl_dropped_limit(build):
     """More than 65,535 dropped hit headers in one frame, past the width of DROPPED."""
     rng = random.Random(406)
     stim = Stimulus()
