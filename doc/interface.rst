@@ -574,8 +574,8 @@ reset.
    * - 0x00C
      - STATUS
      - RO
-     - see below
-     - engine state
+     - 0x1
+     - engine state, bits below. INIT_BUSY is set from reset until INIT ends
    * - 0x010
      - FRAMES_IN
      - RO
@@ -832,6 +832,13 @@ Requests that meet
        when the output resumes
    * - register write in mid-frame
      - takes effect from the next frame's first word
+   * - CTRL write whose access phase is the cycle in which a frame's first
+       word is accepted
+     - the frame takes the value from before the write, and the write takes
+       effect from the next frame
+   * - DRAIN_MAX write in the cycle in which a drain ends
+     - the register is cleared and then takes that drain's count, so the
+       drain is kept
    * - APB access during INIT
      - completes normally
    * - reset in any state
