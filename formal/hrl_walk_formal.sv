@@ -261,6 +261,8 @@ module hrl_walk_formal
   walk_hit_t                     walk_emit_hit;
   logic                          walk_emit_frame_end;
 
+  logic        [    NUM_CTX-1:0] walk_store_row_sel;
+  bank_gate_t                    walk_store_bank_gate;
   logic                          ingest_store_cell_en;
   logic                          ingest_store_cell_we;
   logic        [     BANK_W-1:0] ingest_store_cell_bank;
@@ -293,6 +295,8 @@ module hrl_walk_formal
       .walk_store_row_en    (walk_store_row_en),
       .walk_store_row_ctx   (walk_store_row_ctx),
       .walk_store_row_addr  (walk_store_row_addr),
+      .walk_store_row_sel   (walk_store_row_sel),
+      .walk_store_bank_gate (walk_store_bank_gate),
       .pend_walk_pending    (pend_walk_pending),
       .pend_walk_cand_valid (pend_walk_cand_valid),
       .pend_walk_cand       (pend_walk_cand),
@@ -308,7 +312,6 @@ module hrl_walk_formal
   hrl_idstore u_store (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .ctl_store_gate_en      ('1),
       .ingest_store_cell_en   (ingest_store_cell_en),
       .ingest_store_cell_we   (ingest_store_cell_we),
       .ingest_store_cell_ctx  (fill_ctx),
@@ -326,13 +329,16 @@ module hrl_walk_formal
       .walk_store_row_en      (walk_store_row_en),
       .walk_store_row_ctx     (walk_store_row_ctx),
       .walk_store_row_addr    (walk_store_row_addr),
+      .walk_store_row_sel     (walk_store_row_sel),
       .store_cell_rdata       (store_cell_rdata),
       .store_walk_row_rdata   (store_walk_row_rdata),
       .ctl_store_scrub_start  (scrub_start),
       .ctl_store_scrub_ctx    (scrub_next_ctx),
       .ctl_store_scrub_hits   (hit_count[scrub_next_ctx]),
       .store_ctl_scrub_done   (store_ctl_scrub_done),
-      .store_ctl_init_busy    (store_ctl_init_busy)
+      .store_ctl_init_busy    (store_ctl_init_busy),
+      .ingest_store_bank_gate ('1),
+      .walk_store_bank_gate   (walk_store_bank_gate)
   );
 
   // The clock gates stay open, so the gated flops load on every edge.
@@ -1164,9 +1170,10 @@ module hrl_walk_formal
                                        && u_walk.return_cell_s3.channel == return_now.channel
                                        && u_walk.return_cell_s3.bin == return_now.bin)));
         end
-        if (cur_visit.side == SIDE_FIRST && cur_visit.kind != KIND_ENTRY && cur_phase >= 3'd3
-            && return_q.valid) begin
-          inv_return_pending : assert (u_walk.return_pending_s3 == pending[cur_ctx][return_q.hit]);
+        if (cur_visit.side == SIDE_FIRST && cur_phase >= 3'd3) begin
+          inv_return_ok :
+          assert (u_walk.return_ok_s3 == (cur_visit.kind != KIND_ENTRY && return_q.valid
+                                          && pending[cur_ctx][return_q.hit]));
         end
 
         // next hit chosen
@@ -1298,6 +1305,24 @@ module hrl_walk_formal
               cell_owner(cur_ctx, visit_channel - CH_W'(1), u_walk.row_bin[column])
           ));
         end
+      end
+    end
+  end
+
+  // walk gates: each bank gate is open in exactly the cycles of the walk's accesses to that bank
+  // of that context, and a table row read always has its context's row select
+  bank_gate_t walk_bank_access;
+
+  always_comb begin
+    walk_bank_access = '0;
+    walk_bank_access[walk_store_cell_ctx] = walk_store_cell_en;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_walk_bank_gate_exact : assert (walk_store_bank_gate == walk_bank_access);
+      if (walk_store_row_en) begin
+        a_walk_row_sel_covers : assert (walk_store_row_sel[walk_store_row_ctx]);
       end
     end
   end

@@ -18,7 +18,6 @@ module hrl_ctl
     output logic                                 ctl_ingest_fill_grant,
     input  logic                                 ingest_ctl_fill_done,
     input  fill_summary_t                        ingest_ctl_fill_summary,
-    input  logic          [         NUM_CTX-1:0] ingest_ctl_commit_gate,
 
     // store and pend
     input  logic                   store_ctl_init_busy,
@@ -28,7 +27,6 @@ module hrl_ctl
     input  logic                   store_ctl_scrub_done,
     output logic [    NUM_CTX-1:0] ctl_pend_clear_all,
     output logic [    NUM_CTX-1:0] ctl_pend_gate_en,
-    output logic [    NUM_CTX-1:0] ctl_store_gate_en,
 
     // walk and emit
     output logic                               ctl_walk_frame_valid,
@@ -121,7 +119,6 @@ module hrl_ctl
   logic walk_load_s0;
   logic [NUM_CTX-1:0] ctx_busy_s0;
   logic [NUM_CTX-1:0] pend_clear_s0;
-  logic [NUM_CTX-1:0] store_gate_s0;
   logic drain_valid_s0;
   logic [DRAIN_W-1:0] drain_cycles_s0;
 
@@ -131,7 +128,6 @@ module hrl_ctl
   logic ctl_store_scrub_ctx_s1;
   logic [HIT_COUNT_W-1:0] ctl_store_scrub_hits_s1;
   logic [NUM_CTX-1:0] ctl_pend_clear_all_s1;
-  logic [NUM_CTX-1:0] ctl_store_gate_en_s1;
   logic ctl_walk_frame_valid_s1;
   frame_desc_t ctl_walk_frame_s1;
 
@@ -332,25 +328,6 @@ module hrl_ctl
     end
   end
 
-  // RAM clock gates per context
-  // The flop covers INIT, scrub and the walk from the offer on, because the prefetch of the entry
-  // row needs the offer. Fill accesses open the gate through the commit request of ingest. The
-  // INIT writes trail INIT_BUSY by one cycle, and so does the gate.
-  always_comb begin
-    for (int x = 0; x < NUM_CTX; x++) begin
-      store_gate_s0[x] = (ctx_state_s0[x] == CTX_SCRUB) || (ctx_state_s0[x] == CTX_READY)
-          || (ctx_state_s0[x] == CTX_WALK) || store_ctl_init_busy;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl_store_gate_en_s1 <= '0;
-    end else if (store_gate_s0 != ctl_store_gate_en_s1) begin
-      ctl_store_gate_en_s1 <= store_gate_s0;
-    end
-  end
-
   // fill order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,7 +489,6 @@ module hrl_ctl
   assign ctl_store_scrub_ctx = ctl_store_scrub_ctx_s1;
   assign ctl_store_scrub_hits = ctl_store_scrub_hits_s1;
   assign ctl_pend_clear_all = ctl_pend_clear_all_s1;
-  assign ctl_store_gate_en = ctl_store_gate_en_s1 | ingest_ctl_commit_gate;
   assign ctl_walk_frame_valid = ctl_walk_frame_valid_s1;
   assign ctl_walk_frame = ctl_walk_frame_s1;
 

@@ -1,24 +1,23 @@
 module hrl_hitbuf
   import hrl_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic          [         NUM_CTX-1:0] ctl_store_gate_en,
-    input  logic          [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en,
-    input  logic                                 ingest_hitbuf_word_en,
-    input  payload_addr_t                        ingest_hitbuf_word_addr,
-    input  logic          [       AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
-    input  logic                                 emit_hitbuf_word_en,
-    input  payload_addr_t                        emit_hitbuf_word_addr,
-    output logic          [       AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
-    input  logic                                 ingest_hitbuf_ptr_en,
-    input  logic                                 ingest_hitbuf_ptr_ctx,
-    input  logic          [           HIT_W-1:0] ingest_hitbuf_ptr_addr,
-    input  payload_ptr_t                         ingest_hitbuf_ptr_wdata,
-    input  logic                                 walk_store_row_en,
-    input  logic                                 walk_store_row_ctx,
-    input  logic          [           HIT_W-1:0] walk_store_row_addr,
-    output payload_ptr_t                         hitbuf_walk_ptr_rdata
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          ingest_hitbuf_word_en,
+    input  payload_addr_t                 ingest_hitbuf_word_addr,
+    input  logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
+    input  logic                          emit_hitbuf_word_en,
+    input  payload_addr_t                 emit_hitbuf_word_addr,
+    output logic          [AXIS_IN_W-1:0] hitbuf_emit_word_rdata,
+    input  logic                          ingest_hitbuf_ptr_en,
+    input  logic                          ingest_hitbuf_ptr_ctx,
+    input  logic          [    HIT_W-1:0] ingest_hitbuf_ptr_addr,
+    input  payload_ptr_t                  ingest_hitbuf_ptr_wdata,
+    input  logic                          walk_store_row_en,
+    input  logic                          walk_store_row_ctx,
+    input  logic          [    HIT_W-1:0] walk_store_row_addr,
+    input  logic          [  NUM_CTX-1:0] walk_store_row_sel,
+    output payload_ptr_t                  hitbuf_walk_ptr_rdata
 );
 
   typedef struct packed {
@@ -69,6 +68,8 @@ module hrl_hitbuf
       end
     end
 
+    // Both requests come from flops (the registered write and the beat issue of emit), so the
+    // gate follows the access.
     hrl_ram_sp #(
         .DEPTH       (SEGMENT_WORDS),
         .WIDTH       (AXIS_IN_W),
@@ -76,7 +77,7 @@ module hrl_hitbuf
     ) u_segment (
         .clk  (clk),
         .rst_n(rst_n),
-        .gate_en(ingest_hitbuf_gate_en[segment]),
+        .gate_en(fill_word_req[segment] || emit_word_req[segment]),
         .en   (word_req.en),
         .we   (word_req.we),
         .addr (word_req.addr),
@@ -102,20 +103,21 @@ module hrl_hitbuf
         ptr_req.we = 1'b1;
         ptr_req.addr = ingest_hitbuf_ptr_addr;
         ptr_req.wdata = ingest_hitbuf_ptr_wdata;
-      end else if (walk_ptr_req[ctx]) begin
-        ptr_req.en   = 1'b1;
+      end else if (walk_store_row_sel[ctx]) begin
+        ptr_req.en   = walk_ptr_req[ctx];
         ptr_req.addr = walk_store_row_addr;
       end
     end
 
+    // as for the hit table, the walk address is steered by the row select flops
     hrl_ram_sp #(
         .DEPTH       (MAX_HITS),
         .WIDTH       ($bits(payload_ptr_t)),
-        .GATE_BY_ADDR(1'b0)
+        .GATE_BY_ADDR(1'b1)
     ) u_ptr_table (
         .clk  (clk),
         .rst_n(rst_n),
-        .gate_en(ctl_store_gate_en[ctx]),
+        .gate_en(fill_ptr_req[ctx] || walk_store_row_sel[ctx]),
         .en   (ptr_req.en),
         .we   (ptr_req.we),
         .addr (ptr_req.addr),

@@ -3,7 +3,6 @@ module hrl_idstore
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    input  logic     [    NUM_CTX-1:0] ctl_store_gate_en,
     input  logic                       ingest_store_cell_en,
     input  logic                       ingest_store_cell_we,
     input  logic                       ingest_store_cell_ctx,
@@ -21,13 +20,17 @@ module hrl_idstore
     input  logic                       walk_store_row_en,
     input  logic                       walk_store_row_ctx,
     input  logic     [      HIT_W-1:0] walk_store_row_addr,
+    input  logic     [    NUM_CTX-1:0] walk_store_row_sel,
     output cell_t                      store_cell_rdata       [  NUM_CTX][NUM_BANKS],
     output hit_row_t                   store_walk_row_rdata,
     input  logic                       ctl_store_scrub_start,
     input  logic                       ctl_store_scrub_ctx,
     input  logic     [HIT_COUNT_W-1:0] ctl_store_scrub_hits,
     output logic                       store_ctl_scrub_done,
-    output logic                       store_ctl_init_busy
+    output logic                       store_ctl_init_busy,
+
+    input bank_gate_t ingest_store_bank_gate,
+    input bank_gate_t walk_store_bank_gate
 );
 
   typedef struct packed {
@@ -38,10 +41,9 @@ module hrl_idstore
   } cell_req_t;
 
   typedef struct packed {
-    logic             en;
-    logic             we;
-    logic [HIT_W-1:0] addr;
-    hit_row_t         wdata;
+    logic     en;
+    logic     we;
+    hit_row_t wdata;
   } row_req_t;
 
   logic init_busy_s1;
@@ -66,6 +68,8 @@ module hrl_idstore
   logic [NUM_CTX-1:0] scrub_row_req;
   logic [NUM_CTX-1:0] walk_row_req;
   logic [NUM_CTX-1:0] fill_row_req;
+  bank_gate_t bank_gate;
+  logic [NUM_CTX-1:0] table_gate;
 
   hit_row_t row_rdata[NUM_CTX];
   logic walk_row_ctx_s1;
@@ -161,6 +165,10 @@ module hrl_idstore
         end
       end
 
+      // init, scrub and walk follow their access exactly, the commit opens a dropped write too
+      assign bank_gate[ctx][bank] = init_cell_req[ctx][bank] || scrub_cell_req[ctx][bank]
+          || walk_store_bank_gate[ctx][bank] || ingest_store_bank_gate[ctx][bank];
+
       hrl_ram_sp #(
           .DEPTH       (CELL_DEPTH),
           .WIDTH       ($bits(cell_t)),
@@ -168,7 +176,7 @@ module hrl_idstore
       ) u_bank (
           .clk  (clk),
           .rst_n(rst_n),
-          .gate_en(ctl_store_gate_en[ctx]),
+          .gate_en(bank_gate[ctx][bank]),
           .en   (cell_req.en),
           .we   (cell_req.we),
           .addr (cell_req.addr),
@@ -181,6 +189,7 @@ module hrl_idstore
 
     // hit table, scrub before walk before fill
     row_req_t row_req;
+    logic [HIT_W-1:0] row_addr;
     hit_row_t table_rdata;
 
     assign scrub_row_req[ctx] = scrub_row_en && (scrub_row_ctx == 1'(ctx));
@@ -190,30 +199,42 @@ module hrl_idstore
     always_comb begin
       row_req = '0;
       if (scrub_row_req[ctx]) begin
-        row_req.en   = 1'b1;
-        row_req.addr = scrub_row_addr;
-      end else if (walk_row_req[ctx]) begin
-        row_req.en   = 1'b1;
-        row_req.addr = walk_store_row_addr;
+        row_req.en = 1'b1;
+      end else if (walk_store_row_sel[ctx]) begin
+        row_req.en = walk_row_req[ctx];
       end else if (fill_row_req[ctx]) begin
         row_req.en = 1'b1;
         row_req.we = 1'b1;
-        row_req.addr = ingest_store_row_addr;
         row_req.wdata = ingest_store_row_wdata;
       end
     end
 
+    // The row gate is decoded from the address, so the address has a multiplexer of its own,
+    // steered by walk_store_row_sel and kept apart from the write data, which carries the
+    // collision bit read from a bank. The walk's pend checks reach en only.
+    always_comb begin
+      if (scrub_row_req[ctx]) begin
+        row_addr = scrub_row_addr;
+      end else if (walk_store_row_sel[ctx]) begin
+        row_addr = walk_store_row_addr;
+      end else begin
+        row_addr = ingest_store_row_addr;
+      end
+    end
+
+    assign table_gate[ctx] = scrub_row_req[ctx] || walk_store_row_sel[ctx] || fill_row_req[ctx];
+
     hrl_ram_sp #(
         .DEPTH       (MAX_HITS),
         .WIDTH       ($bits(hit_row_t)),
-        .GATE_BY_ADDR(1'b0)
+        .GATE_BY_ADDR(1'b1)
     ) u_hit_table (
         .clk  (clk),
         .rst_n(rst_n),
-        .gate_en(ctl_store_gate_en[ctx]),
+        .gate_en(table_gate[ctx]),
         .en   (row_req.en),
         .we   (row_req.we),
-        .addr (row_req.addr),
+        .addr (row_addr),
         .wdata(row_req.wdata),
         .rdata(table_rdata)
     );

@@ -21,7 +21,6 @@ module hrl_ingest
     input  logic                                 ctl_ingest_fill_grant,
     output logic                                 ingest_ctl_fill_done,
     output fill_summary_t                        ingest_ctl_fill_summary,
-    output logic          [         NUM_CTX-1:0] ingest_ctl_commit_gate,
 
     output logic                    ingest_store_cell_en,
     output logic                    ingest_store_cell_we,
@@ -29,6 +28,8 @@ module hrl_ingest
     output logic  [     BANK_W-1:0] ingest_store_cell_bank,
     output logic  [CELL_ADDR_W-1:0] ingest_store_cell_addr,
     output cell_t                   ingest_store_cell_wdata,
+
+    output bank_gate_t ingest_store_bank_gate,
 
     output logic                 ingest_store_row_en,
     output logic                 ingest_store_row_ctx,
@@ -40,10 +41,9 @@ module hrl_ingest
     output logic         [HIT_W-1:0] ingest_hitbuf_ptr_addr,
     output payload_ptr_t             ingest_hitbuf_ptr_wdata,
 
-    output logic                                 ingest_hitbuf_word_en,
-    output payload_addr_t                        ingest_hitbuf_word_addr,
-    output logic          [       AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
-    output logic          [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en,
+    output logic                          ingest_hitbuf_word_en,
+    output payload_addr_t                 ingest_hitbuf_word_addr,
+    output logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
 
     output logic [NUM_CTX-1:0] ingest_pend_set_en,
     output logic [  HIT_W-1:0] ingest_pend_set_hit,
@@ -86,7 +86,6 @@ module hrl_ingest
       .ingest_hitbuf_word_en(ingest_hitbuf_word_en),
       .ingest_hitbuf_word_addr(ingest_hitbuf_word_addr),
       .ingest_hitbuf_word_wdata(ingest_hitbuf_word_wdata),
-      .ingest_hitbuf_gate_en(ingest_hitbuf_gate_en),
       .queue_parse_count(queue_count),
       .parse_queue_push(queue_push),
       .parse_queue_entry(queue_push_entry)
@@ -136,13 +135,13 @@ module hrl_ingest
       .ctl_ingest_fill_grant(ctl_ingest_fill_grant),
       .ingest_ctl_fill_done(ingest_ctl_fill_done),
       .ingest_ctl_fill_summary(ingest_ctl_fill_summary),
-      .ingest_ctl_commit_gate(ingest_ctl_commit_gate),
       .ingest_store_cell_en(ingest_store_cell_en),
       .ingest_store_cell_we(ingest_store_cell_we),
       .ingest_store_cell_ctx(ingest_store_cell_ctx),
       .ingest_store_cell_bank(ingest_store_cell_bank),
       .ingest_store_cell_addr(ingest_store_cell_addr),
       .ingest_store_cell_wdata(ingest_store_cell_wdata),
+      .ingest_store_bank_gate(ingest_store_bank_gate),
       .ingest_store_row_en(ingest_store_row_en),
       .ingest_store_row_ctx(ingest_store_row_ctx),
       .ingest_store_row_addr(ingest_store_row_addr),

@@ -10,11 +10,10 @@ module hrl_ingest_commit
     input  commit_entry_t queue_commit_entry,
     output logic          commit_queue_pop,
 
-    output logic                        ingest_ctl_fill_req,
-    input  logic                        ctl_ingest_fill_grant,
-    output logic                        ingest_ctl_fill_done,
-    output fill_summary_t               ingest_ctl_fill_summary,
-    output logic          [NUM_CTX-1:0] ingest_ctl_commit_gate,
+    output logic          ingest_ctl_fill_req,
+    input  logic          ctl_ingest_fill_grant,
+    output logic          ingest_ctl_fill_done,
+    output fill_summary_t ingest_ctl_fill_summary,
 
     output logic                    ingest_store_cell_en,
     output logic                    ingest_store_cell_we,
@@ -22,6 +21,8 @@ module hrl_ingest_commit
     output logic  [     BANK_W-1:0] ingest_store_cell_bank,
     output logic  [CELL_ADDR_W-1:0] ingest_store_cell_addr,
     output cell_t                   ingest_store_cell_wdata,
+
+    output bank_gate_t ingest_store_bank_gate,
 
     output logic                 ingest_store_row_en,
     output logic                 ingest_store_row_ctx,
@@ -64,8 +65,6 @@ module hrl_ingest_commit
   logic          [CELL_ADDR_W-1:0] addr_c1;
   logic                            collision_c1;
   logic                            cell_write_c1;
-
-  logic          [    NUM_CTX-1:0] commit_gate_c0;
 
   assign head_hit_c0 = queue_commit_entry.hit;
   assign head_summary_c0 = fill_summary_t'(head_hit_c0[SummaryW-1:0]);
@@ -161,17 +160,22 @@ module hrl_ingest_commit
   assign ingest_pend_set_en = valid_c1 ? (NUM_CTX'(1) << ctx_c1) : '0;
   assign ingest_pend_set_hit = number_c1;
 
-  // store clock gate request
-  // Every term comes from flops, because the gate enable must settle before the clock reaches the
-  // gate. The grant flop covers the read in the grant cycle.
+  // bank gates
+  // The read term is read_c0 decoded from the head flops. The write term does not wait for the
+  // collision check, which is bank read data, so a dropped write still opens its bank.
+  bank_gate_t bank_gate_c0;
+
   always_comb begin
-    for (int x = 0; x < NUM_CTX; x++) begin
-      commit_gate_c0[x] = (queue_commit_valid && ctx_owned_c0 && (commit_ctx_c0 == 1'(x)))
-          || (valid_c1 && (ctx_c1 == 1'(x)));
+    bank_gate_c0 = '0;
+    if (read_c0) begin
+      bank_gate_c0[commit_ctx_c0][read_bank_c0] = 1'b1;
+    end
+    if (valid_c1) begin
+      bank_gate_c0[ctx_c1][bank_c1] = 1'b1;
     end
   end
 
-  assign ingest_ctl_commit_gate = commit_gate_c0;
+  assign ingest_store_bank_gate = bank_gate_c0;
 
   // pointer table row
   if (HasPayload) begin : g_ptr

@@ -19,10 +19,9 @@ module hrl_ingest_parse
     output logic                             ingest_ctl_payload_busy,
     output logic                             ingest_ctl_frame_in,
 
-    output logic                                 ingest_hitbuf_word_en,
-    output payload_addr_t                        ingest_hitbuf_word_addr,
-    output logic          [       AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
-    output logic          [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en,
+    output logic                          ingest_hitbuf_word_en,
+    output payload_addr_t                 ingest_hitbuf_word_addr,
+    output logic          [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata,
 
     input  logic          [QUEUE_COUNT_W-1:0] queue_parse_count,
     output logic                              parse_queue_push,
@@ -370,16 +369,6 @@ module hrl_ingest_parse
     logic          [                 1:0] segments_wanted;
     logic          [       SEGMENT_W-1:0] segment_after;
     logic          [           FreeW-1:0] segments_freed;
-    logic          [       SEGMENT_W-1:0] free_tail_s1;
-    logic          [PAYLOAD_SEGMENTS-1:0] segment_gate_s1;
-    logic          [PAYLOAD_SEGMENTS-1:0] segment_gate_next;
-
-    function automatic logic [SEGMENT_W-1:0] segment_ahead(input logic [SEGMENT_W-1:0] segment,
-                                                           input int unsigned steps);
-      int unsigned index;
-      index = int'(segment) + steps;
-      return SEGMENT_W'((index >= PAYLOAD_SEGMENTS) ? index - PAYLOAD_SEGMENTS : index);
-    endfunction
 
     assign segment_after = (write_addr_s1.segment == SegmentLast) ? '0 :
         write_addr_s1.segment + 1'b1;
@@ -443,33 +432,6 @@ module hrl_ingest_parse
 
     assign payload_room_next = free_segments_next >= FreeW'(segments_wanted);
 
-    // segment clock gates
-    // A gate is set by the take, so it is open from the first write, and cleared when the frame
-    // has left. Frames give their segments back in ring order, so the freed ones start at the tail.
-    always_comb begin
-      segment_gate_next = segment_gate_s1;
-      for (int step = 0; step < FRAME_SEGMENTS_MAX; step++) begin
-        if (ctl_ingest_payload_free
-            && (FRAME_SEGMENTS_W'(step) < ctl_ingest_payload_segments)) begin
-          segment_gate_next[segment_ahead(free_tail_s1, step)] = 1'b0;
-        end
-      end
-      if (segment_take_s1) begin
-        segment_gate_next[write_addr_s1.segment] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        segment_gate_s1 <= '0;
-        free_tail_s1 <= '0;
-      end else if (segment_take_s1 || ctl_ingest_payload_free) begin
-        segment_gate_s1 <= segment_gate_next;
-        free_tail_s1 <= segment_ahead(free_tail_s1, int'(segments_freed));
-      end
-    end
-
-    assign ingest_hitbuf_gate_en = segment_gate_s1;
   end else begin : g_segments_s
     // verilator lint_off UNUSEDSIGNAL
     // no payload in this build
@@ -479,7 +441,6 @@ module hrl_ingest_parse
     assign unused_free = ctl_ingest_payload_free ^ (^ctl_ingest_payload_segments) ^
         payload_write_s1;
     assign ingest_ctl_payload_busy = 1'b0;
-    assign ingest_hitbuf_gate_en = '0;
     assign write_addr_s1 = '0;
     assign frame_segments_next = '0;
     assign payload_room_next = 1'b1;

@@ -69,6 +69,9 @@ package hrl_pkg;
   localparam int unsigned CELL_ADDR_W = (CH_W - 1) + (BIN_W - 2);
   localparam int unsigned CELL_DEPTH = 1 << CELL_ADDR_W;
 
+  // one clock gate enable per cell bank of each context
+  typedef logic [NUM_CTX-1:0][NUM_BANKS-1:0] bank_gate_t;
+
   // hit and cluster arithmetic
   localparam int unsigned HIT_CHARGE_W = 21;
   localparam int unsigned CLUSTER_CHARGE_W = 32;

@@ -50,7 +50,6 @@ module hrl_top
   logic ctl_ingest_fill_grant;
   logic ingest_ctl_fill_done;
   fill_summary_t ingest_ctl_fill_summary;
-  logic [NUM_CTX-1:0] ingest_ctl_commit_gate;
 
   // commit
   logic ingest_store_cell_en;
@@ -59,6 +58,7 @@ module hrl_top
   logic [BANK_W-1:0] ingest_store_cell_bank;
   logic [CELL_ADDR_W-1:0] ingest_store_cell_addr;
   cell_t ingest_store_cell_wdata;
+  bank_gate_t ingest_store_bank_gate;
   logic ingest_store_row_en;
   logic ingest_store_row_ctx;
   logic [HIT_W-1:0] ingest_store_row_addr;
@@ -70,7 +70,6 @@ module hrl_top
   logic ingest_hitbuf_word_en;
   payload_addr_t ingest_hitbuf_word_addr;
   logic [AXIS_IN_W-1:0] ingest_hitbuf_word_wdata;
-  logic [PAYLOAD_SEGMENTS-1:0] ingest_hitbuf_gate_en;
   logic [NUM_CTX-1:0] ingest_pend_set_en;
   logic [HIT_W-1:0] ingest_pend_set_hit;
   cell_t store_cell_rdata[NUM_CTX][NUM_BANKS];
@@ -83,6 +82,8 @@ module hrl_top
   logic walk_store_row_en;
   logic walk_store_row_ctx;
   logic [HIT_W-1:0] walk_store_row_addr;
+  logic [NUM_CTX-1:0] walk_store_row_sel;
+  bank_gate_t walk_store_bank_gate;
   hit_row_t store_walk_row_rdata;
   payload_ptr_t hitbuf_walk_ptr_rdata;
   logic [NUM_CTX-1:0] walk_pend_clear_en;
@@ -99,7 +100,6 @@ module hrl_top
   logic store_ctl_scrub_done;
   logic [NUM_CTX-1:0] ctl_pend_clear_all;
   logic [NUM_CTX-1:0] ctl_pend_gate_en;
-  logic [NUM_CTX-1:0] ctl_store_gate_en;
 
   // ctl, walk and emit
   logic ctl_walk_frame_valid;
@@ -150,13 +150,13 @@ module hrl_top
       .ctl_ingest_fill_grant      (ctl_ingest_fill_grant),
       .ingest_ctl_fill_done       (ingest_ctl_fill_done),
       .ingest_ctl_fill_summary    (ingest_ctl_fill_summary),
-      .ingest_ctl_commit_gate     (ingest_ctl_commit_gate),
       .ingest_store_cell_en       (ingest_store_cell_en),
       .ingest_store_cell_we       (ingest_store_cell_we),
       .ingest_store_cell_ctx      (ingest_store_cell_ctx),
       .ingest_store_cell_bank     (ingest_store_cell_bank),
       .ingest_store_cell_addr     (ingest_store_cell_addr),
       .ingest_store_cell_wdata    (ingest_store_cell_wdata),
+      .ingest_store_bank_gate     (ingest_store_bank_gate),
       .ingest_store_row_en        (ingest_store_row_en),
       .ingest_store_row_ctx       (ingest_store_row_ctx),
       .ingest_store_row_addr      (ingest_store_row_addr),
@@ -168,7 +168,6 @@ module hrl_top
       .ingest_hitbuf_word_en      (ingest_hitbuf_word_en),
       .ingest_hitbuf_word_addr    (ingest_hitbuf_word_addr),
       .ingest_hitbuf_word_wdata   (ingest_hitbuf_word_wdata),
-      .ingest_hitbuf_gate_en      (ingest_hitbuf_gate_en),
       .ingest_pend_set_en         (ingest_pend_set_en),
       .ingest_pend_set_hit        (ingest_pend_set_hit),
       .store_cell_rdata           (store_cell_rdata)
@@ -178,7 +177,6 @@ module hrl_top
   hrl_idstore u_idstore (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
-      .ctl_store_gate_en      (ctl_store_gate_en),
       .ingest_store_cell_en   (ingest_store_cell_en),
       .ingest_store_cell_we   (ingest_store_cell_we),
       .ingest_store_cell_ctx  (ingest_store_cell_ctx),
@@ -196,13 +194,16 @@ module hrl_top
       .walk_store_row_en      (walk_store_row_en),
       .walk_store_row_ctx     (walk_store_row_ctx),
       .walk_store_row_addr    (walk_store_row_addr),
+      .walk_store_row_sel     (walk_store_row_sel),
       .store_cell_rdata       (store_cell_rdata),
       .store_walk_row_rdata   (store_walk_row_rdata),
       .ctl_store_scrub_start  (ctl_store_scrub_start),
       .ctl_store_scrub_ctx    (ctl_store_scrub_ctx),
       .ctl_store_scrub_hits   (ctl_store_scrub_hits),
       .store_ctl_scrub_done   (store_ctl_scrub_done),
-      .store_ctl_init_busy    (store_ctl_init_busy)
+      .store_ctl_init_busy    (store_ctl_init_busy),
+      .ingest_store_bank_gate (ingest_store_bank_gate),
+      .walk_store_bank_gate   (walk_store_bank_gate)
   );
 
   // pending registers, one per context
@@ -227,8 +228,6 @@ module hrl_top
     hrl_hitbuf u_hitbuf (
         .clk                     (clk),
         .rst_n                   (rst_sync_n),
-        .ctl_store_gate_en       (ctl_store_gate_en),
-        .ingest_hitbuf_gate_en   (ingest_hitbuf_gate_en),
         .ingest_hitbuf_ptr_en    (ingest_hitbuf_ptr_en),
         .ingest_hitbuf_ptr_ctx   (ingest_hitbuf_ptr_ctx),
         .ingest_hitbuf_ptr_addr  (ingest_hitbuf_ptr_addr),
@@ -239,6 +238,7 @@ module hrl_top
         .walk_store_row_en       (walk_store_row_en),
         .walk_store_row_ctx      (walk_store_row_ctx),
         .walk_store_row_addr     (walk_store_row_addr),
+        .walk_store_row_sel      (walk_store_row_sel),
         .hitbuf_walk_ptr_rdata   (hitbuf_walk_ptr_rdata),
         .emit_hitbuf_word_en     (emit_hitbuf_word_en),
         .emit_hitbuf_word_addr   (emit_hitbuf_word_addr),
@@ -258,7 +258,6 @@ module hrl_top
             ingest_hitbuf_word_en,
             ingest_hitbuf_word_addr,
             ingest_hitbuf_word_wdata,
-            ingest_hitbuf_gate_en,
             emit_hitbuf_word_en,
             emit_hitbuf_word_addr
         };
@@ -288,6 +287,8 @@ module hrl_top
       .walk_store_row_en    (walk_store_row_en),
       .walk_store_row_ctx   (walk_store_row_ctx),
       .walk_store_row_addr  (walk_store_row_addr),
+      .walk_store_row_sel   (walk_store_row_sel),
+      .walk_store_bank_gate (walk_store_bank_gate),
       .walk_pend_clear_en   (walk_pend_clear_en),
       .walk_pend_clear_hit  (walk_pend_clear_hit),
       .pend_walk_pending    (pend_walk_pending),
@@ -342,7 +343,6 @@ module hrl_top
       .ctl_ingest_fill_grant      (ctl_ingest_fill_grant),
       .ingest_ctl_fill_done       (ingest_ctl_fill_done),
       .ingest_ctl_fill_summary    (ingest_ctl_fill_summary),
-      .ingest_ctl_commit_gate     (ingest_ctl_commit_gate),
       .store_ctl_init_busy        (store_ctl_init_busy),
       .ctl_store_scrub_start      (ctl_store_scrub_start),
       .ctl_store_scrub_ctx        (ctl_store_scrub_ctx),
@@ -350,7 +350,6 @@ module hrl_top
       .store_ctl_scrub_done       (store_ctl_scrub_done),
       .ctl_pend_clear_all         (ctl_pend_clear_all),
       .ctl_pend_gate_en           (ctl_pend_gate_en),
-      .ctl_store_gate_en          (ctl_store_gate_en),
       .ctl_walk_frame_valid       (ctl_walk_frame_valid),
       .ctl_walk_frame             (ctl_walk_frame),
       .walk_ctl_frame_take        (walk_ctl_frame_take),

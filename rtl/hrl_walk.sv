@@ -19,11 +19,14 @@ module hrl_walk
     output logic  [  NUM_BANKS-1:0] walk_store_cell_we,
     output logic  [CELL_ADDR_W-1:0] walk_store_cell_addr[NUM_BANKS],
 
-    input  hit_row_t                 store_walk_row_rdata,
-    input  payload_ptr_t             hitbuf_walk_ptr_rdata,
-    output logic                     walk_store_row_en,
-    output logic                     walk_store_row_ctx,
-    output logic         [HIT_W-1:0] walk_store_row_addr,
+    input  hit_row_t                   store_walk_row_rdata,
+    input  payload_ptr_t               hitbuf_walk_ptr_rdata,
+    output logic                       walk_store_row_en,
+    output logic                       walk_store_row_ctx,
+    output logic         [  HIT_W-1:0] walk_store_row_addr,
+    output logic         [NUM_CTX-1:0] walk_store_row_sel,
+
+    output bank_gate_t walk_store_bank_gate,
 
     input  logic [MAX_HITS-1:0] pend_walk_pending   [NUM_CTX],
     input  logic [ NUM_CTX-1:0] pend_walk_cand_valid,
@@ -106,7 +109,7 @@ module hrl_walk
   cell_hit_t                     neighbor_cell_s3;
   logic                          return_valid_s3;
   cell_hit_t                     return_cell_s3;
-  logic                          return_pending_s3;
+  logic                          return_ok_s3;
 
   next_kind_e                    next_kind_s4;
   next_kind_e                    next_choice_kind;
@@ -322,12 +325,15 @@ module hrl_walk
     end
   end
 
-  // The sample is stale in an entry slot, where the return hit is not used.
+  // The return choice is registered, so that it steers the row address and the row gate from a
+  // flop. An entry slot never takes the return hit, and the walked context's pend bits change
+  // only in C0, so the C2 sample holds through C4.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      return_pending_s3 <= 1'b0;
+      return_ok_s3 <= 1'b0;
     end else if (phase_c2) begin
-      return_pending_s3 <= pend_walk_pending[slot_hit_s0.ctx][return_cell_s3.hit];
+      return_ok_s3 <= !slot_hit_s0.entry && return_valid_s3
+          && pend_walk_pending[slot_hit_s0.ctx][return_cell_s3.hit];
     end
   end
 
@@ -361,7 +367,7 @@ module hrl_walk
   assign cand_ok = pend_walk_cand_valid[slot_hit_s0.ctx]
       && pend_walk_pending[slot_hit_s0.ctx][pend_walk_cand[slot_hit_s0.ctx]];
   assign end_first = slot_hit_s0.side == SIDE_FIRST && !neighbor_found_s3;
-  assign second_follows = end_first && return_valid_s3 && return_pending_s3;
+  assign second_follows = end_first && return_ok_s3;
   assign end_cluster = !neighbor_found_s3 && !second_follows;
 
   // The address mux is steered by flops only. The pend re-check of the
@@ -387,6 +393,24 @@ module hrl_walk
       next_choice.position.hit = pend_walk_cand[slot_hit_s0.ctx];
     end
   end
+
+  // table row gates
+  // The gate of a table row follows the walk's row read without its pend checks (cand_ok and
+  // frame_ready), so that it depends on flops only. It may open with no read, never the reverse.
+  logic frame_offered;
+  logic [NUM_CTX-1:0] row_sel;
+
+  assign frame_offered = ctl_walk_frame_valid && !frame_empty;
+
+  always_comb begin
+    for (int x = 0; x < NUM_CTX; x++) begin
+      row_sel[x] = (idle_open && frame_offered && frame_ctx == 1'(x))
+          || (phase_c3 && (frame_last_s2 ? frame_offered && frame_ctx == 1'(x)
+                                         : slot_hit_s0.ctx == 1'(x)));
+    end
+  end
+
+  assign walk_store_row_sel = row_sel;
 
   // hit table and pointer table read
   always_comb begin
@@ -456,8 +480,20 @@ module hrl_walk
   // slot hit load
   logic next_from_position;
   payload_ptr_t row_ptr;
+  logic [CH_W-1:0] load_channel;
+  logic [BIN_W-1:0] load_bin;
+  logic load_collision;
+  logic load_access;
 
   assign next_from_position = next_kind_s4 == NEXT_NEIGHBOR || next_kind_s4 == NEXT_RETURN;
+
+  // Neighbor and return hits own their cell, so their position comes from the bank read and
+  // their collision flag is clear.
+  assign load_channel = next_from_position ? next_s4.position.channel
+      : store_walk_row_rdata.channel;
+  assign load_bin = next_from_position ? next_s4.position.bin : store_walk_row_rdata.bin;
+  assign load_collision = !next_from_position && store_walk_row_rdata.collision;
+  assign load_access = next_kind_s4 != NEXT_NONE && !load_collision;
 
   generate
     if (BUILD == BUILD_F) begin : g_ptr
@@ -478,32 +514,68 @@ module hrl_walk
     end
   end
 
-  // Neighbor and return hits own their cell, so their position comes from
-  // the bank read and their collision flag is clear. The register is reset
-  // because it drives the context and address of the bank requests.
+  // The register is reset because it drives the context and address of the bank requests.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_hit_s0 <= '0;
     end else if (slot_load && next_kind_s4 != NEXT_NONE) begin
-      slot_hit_s0.ctx          <= next_s4.ctx;
-      slot_hit_s0.position.hit <= next_s4.position.hit;
-      if (next_from_position) begin
-        slot_hit_s0.position.channel <= next_s4.position.channel;
-        slot_hit_s0.position.bin     <= next_s4.position.bin;
-        slot_hit_s0.collision        <= 1'b0;
-      end else begin
-        slot_hit_s0.position.channel <= store_walk_row_rdata.channel;
-        slot_hit_s0.position.bin     <= store_walk_row_rdata.bin;
-        slot_hit_s0.collision        <= store_walk_row_rdata.collision;
-      end
-      slot_hit_s0.charge      <= store_walk_row_rdata.charge;
-      slot_hit_s0.peak        <= store_walk_row_rdata.peak;
-      slot_hit_s0.ptr         <= row_ptr;
-      slot_hit_s0.entry       <= !next_from_position;
-      slot_hit_s0.side        <= next_s4.side;
-      slot_hit_s0.frame_first <= next_kind_s4 == NEXT_FRAME;
+      slot_hit_s0.ctx              <= next_s4.ctx;
+      slot_hit_s0.position.hit     <= next_s4.position.hit;
+      slot_hit_s0.position.channel <= load_channel;
+      slot_hit_s0.position.bin     <= load_bin;
+      slot_hit_s0.collision        <= load_collision;
+      slot_hit_s0.charge           <= store_walk_row_rdata.charge;
+      slot_hit_s0.peak             <= store_walk_row_rdata.peak;
+      slot_hit_s0.ptr              <= row_ptr;
+      slot_hit_s0.entry            <= !next_from_position;
+      slot_hit_s0.side             <= next_s4.side;
+      slot_hit_s0.frame_first      <= next_kind_s4 == NEXT_FRAME;
     end
   end
+
+  // bank gates
+  // Each bank gate is loaded one cycle ahead of the slot's access to that bank: at the slot load
+  // for the own clear and the channel + 1 row in C0, and in C0 for the channel - 1 row in C1. The
+  // C1 set comes from the slot hit itself, because at the last channel C0 reads no row at all.
+  function automatic logic [NUM_BANKS-1:0] row_banks(input logic [CH_W-1:0] channel,
+                                                     input logic [BIN_W-1:0] bin);
+    logic [NUM_BANKS-1:0] banks;
+    banks = '0;
+    banks[cell_bank(channel, bin)] = 1'b1;
+    if (bin != '0) begin
+      banks[cell_bank(channel, bin-BIN_W'(1))] = 1'b1;
+    end
+    if (bin != BIN_LAST) begin
+      banks[cell_bank(channel, bin+BIN_W'(1))] = 1'b1;
+    end
+    return banks;
+  endfunction
+
+  bank_gate_t bank_gate_next;
+  bank_gate_t bank_gate_s0;
+
+  always_comb begin
+    bank_gate_next = '0;
+    if (slot_load && load_access) begin
+      bank_gate_next[next_s4.ctx][cell_bank(load_channel, load_bin)] = 1'b1;
+      if (load_channel != CHANNEL_LAST) begin
+        bank_gate_next[next_s4.ctx] = bank_gate_next[next_s4.ctx] |
+            row_banks(load_channel + CH_W'(1), load_bin);
+      end
+    end else if (phase_c0 && slot_access && row_down_ok) begin
+      bank_gate_next[slot_hit_s0.ctx] = row_banks(channel_down, slot_hit_s0.position.bin);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_gate_s0 <= '0;
+    end else if (slot_load || phase_c0 || phase_c1) begin
+      bank_gate_s0 <= bank_gate_next;
+    end
+  end
+
+  assign walk_store_bank_gate = bank_gate_s0;
 
   // walk state
   always_comb begin

@@ -216,8 +216,10 @@ module hrl_power_checker
   task automatic add_walk(inout int unsigned flops, inout int unsigned loaded);
     add(flops, loaded, $bits(u_walk.up_cell_s2), u_walk.slot_access && u_walk.phase_c1);
     add(flops, loaded, $bits(u_walk.frame_last_s2), u_walk.phase_c1);
-    add(flops, loaded, $bits(u_walk.neighbor_found_s3) + $bits(u_walk.return_pending_s3),
+    add(flops, loaded, $bits(u_walk.neighbor_found_s3) + $bits(u_walk.return_ok_s3),
         u_walk.phase_c2);
+    add(flops, loaded, $bits(u_walk.bank_gate_s0),
+        u_walk.slot_load || u_walk.phase_c0 || u_walk.phase_c1);
     add(flops, loaded, $bits(u_walk.neighbor_cell_s3), u_walk.phase_c2);
     add(flops, loaded, $bits(u_walk.return_cell_s3), u_walk.phase_c2 && u_walk.slot_busy);
     add(flops, loaded, $bits(u_walk.return_valid_s3),
@@ -353,8 +355,6 @@ module hrl_power_checker
         u_ctl.scrub_start_s0);
     add(flops, loaded, $bits(u_ctl.ctl_pend_clear_all_s1) + $bits(u_ctl.ctl_ingest_fill_grant_s1),
         1'b1);
-    add(flops, loaded, $bits(u_ctl.ctl_store_gate_en_s1),
-        u_ctl.store_gate_s0 != u_ctl.ctl_store_gate_en_s1);
     add(flops, loaded, $bits(u_ctl.fill_seq_s1) + $bits(u_ctl.first_frame_s1),
         u_ctl.ingest_ctl_fill_done);
     add(flops, loaded, $bits(u_ctl.walk_ctx_s1), u_ctl.walk_ctl_frame_take);
@@ -440,9 +440,7 @@ module hrl_power_checker
           u_ingest.u_parse.g_segments.segment_open_s1) + $bits(
           u_ingest.u_parse.g_segments.frame_segments_s1), u_ingest.u_parse.word_valid_s1);
       add(flops, loaded, $bits(u_ingest.u_parse.g_segments.free_segments_s1) + $bits(
-          u_ingest.u_parse.ingest_ctl_payload_busy) + $bits(
-          u_ingest.u_parse.g_segments.segment_gate_s1) + $bits(
-          u_ingest.u_parse.g_segments.free_tail_s1),
+          u_ingest.u_parse.ingest_ctl_payload_busy),
           u_ingest.u_parse.g_segments.segment_take_s1 || u_ingest.u_parse.ctl_ingest_payload_free);
       add(flops, loaded, $bits(u_ingest.u_parse.ingest_hitbuf_word_en), 1'b1);
       add(flops, loaded, $bits(u_ingest.u_parse.ingest_hitbuf_word_addr) + $bits(

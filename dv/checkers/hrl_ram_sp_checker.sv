@@ -47,6 +47,13 @@ module hrl_ram_sp_checker
   assert property (@(posedge clk) disable iff (!rst_n) expect_valid |-> rdata == expected);
 
   if (ram_shape(DEPTH, WIDTH) != RAM_FLOPS) begin : g_macro_check
+    // every macro row is accessed only with its own row gate open
+    for (genvar row = 0; row < ram_rows(DEPTH, WIDTH); row++) begin : g_row
+      a_row_gate_open_on_access :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_macro.g_row[row].row_en |-> g_macro.g_row[row].row_gate_en);
+    end
+
     a_read_tracking :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n

@@ -268,14 +268,20 @@ module hrl_store_idle_checker
     input logic                              clk,
     input logic                              rst_n,
     input logic [NUM_CTX-1:0]                ctl_pend_gate_en,
-    input logic [NUM_CTX-1:0]                ctl_store_gate_en,
+    input logic [NUM_CTX-1:0][NUM_BANKS-1:0] bank_gate,
+    input logic [NUM_CTX-1:0]                table_gate,
+    input logic [NUM_CTX-1:0]                walk_store_row_sel,
     input logic [NUM_CTX-1:0][NUM_BANKS-1:0] init_cell_req,
     input logic [NUM_CTX-1:0][NUM_BANKS-1:0] scrub_cell_req,
     input logic [NUM_CTX-1:0][NUM_BANKS-1:0] walk_cell_req,
     input logic [NUM_CTX-1:0][NUM_BANKS-1:0] fill_cell_req,
     input logic [NUM_CTX-1:0]                scrub_row_req,
     input logic [NUM_CTX-1:0]                walk_row_req,
-    input logic [NUM_CTX-1:0]                fill_row_req
+    input logic [NUM_CTX-1:0]                fill_row_req,
+    input logic                              commit_write_valid,
+    input logic                              commit_write_collision,
+    input logic                              commit_write_ctx,
+    input logic [ BANK_W-1:0]                commit_write_bank
 );
 
   // no bank access in a context whose clock gate is off, init aside
@@ -285,15 +291,33 @@ module hrl_store_idle_checker
         !ctl_pend_gate_en[ctx] |->
         (scrub_cell_req[ctx] | walk_cell_req[ctx] | fill_cell_req[ctx]) == '0);
 
-    // every bank and hit table access falls in a cycle in which the context's gate is open
-    a_bank_access_gated :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (init_cell_req[ctx] | scrub_cell_req[ctx] | walk_cell_req[ctx] | fill_cell_req[ctx])
-        != '0 |-> ctl_store_gate_en[ctx]);
+    // every bank access finds its own bank's gate open
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      logic bank_access;
+
+      assign bank_access = init_cell_req[ctx][bank] || scrub_cell_req[ctx][bank]
+          || walk_cell_req[ctx][bank] || fill_cell_req[ctx][bank];
+
+      a_bank_access_gated :
+      assert property (@(posedge clk) disable iff (!rst_n) bank_access |-> bank_gate[ctx][bank]);
+
+      // A gate opens without an access only for a commit write dropped as a collision.
+      a_bank_gate_waste :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_gate[ctx][bank] && !bank_access |->
+          commit_write_valid && commit_write_collision && commit_write_ctx == 1'(ctx)
+          && commit_write_bank == BANK_W'(bank));
+    end
 
     a_table_access_gated :
     assert property (@(posedge clk) disable iff (!rst_n)
-        scrub_row_req[ctx] || walk_row_req[ctx] || fill_row_req[ctx] |-> ctl_store_gate_en[ctx]);
+        scrub_row_req[ctx] || walk_row_req[ctx] || fill_row_req[ctx] |-> table_gate[ctx]);
+
+    // the row address follows one source, so the row gate decoded from it is the accessed row
+    a_table_one_source :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {scrub_row_req[ctx], walk_store_row_sel[ctx], fill_row_req[ctx]}
+    ));
   end
 
 endmodule
@@ -478,17 +502,23 @@ bind hrl_pend_enc hrl_pend_enc_checker #(
 );
 
 bind hrl_top hrl_store_idle_checker u_store_idle_checker (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .ctl_pend_gate_en (ctl_pend_gate_en),
-    .ctl_store_gate_en(ctl_store_gate_en),
-    .init_cell_req    (u_idstore.init_cell_req),
-    .scrub_cell_req   (u_idstore.scrub_cell_req),
-    .walk_cell_req    (u_idstore.walk_cell_req),
-    .fill_cell_req    (u_idstore.fill_cell_req),
-    .scrub_row_req    (u_idstore.scrub_row_req),
-    .walk_row_req     (u_idstore.walk_row_req),
-    .fill_row_req     (u_idstore.fill_row_req)
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .ctl_pend_gate_en      (ctl_pend_gate_en),
+    .bank_gate             (u_idstore.bank_gate),
+    .table_gate            (u_idstore.table_gate),
+    .walk_store_row_sel    (walk_store_row_sel),
+    .init_cell_req         (u_idstore.init_cell_req),
+    .scrub_cell_req        (u_idstore.scrub_cell_req),
+    .walk_cell_req         (u_idstore.walk_cell_req),
+    .fill_cell_req         (u_idstore.fill_cell_req),
+    .scrub_row_req         (u_idstore.scrub_row_req),
+    .walk_row_req          (u_idstore.walk_row_req),
+    .fill_row_req          (u_idstore.fill_row_req),
+    .commit_write_valid    (u_ingest.u_commit.valid_c1),
+    .commit_write_collision(u_ingest.u_commit.collision_c1),
+    .commit_write_ctx      (u_ingest.u_commit.ctx_c1),
+    .commit_write_bank     (u_ingest.u_commit.bank_c1)
 );
 
 bind hrl_top hrl_store_walk_checker u_store_walk_checker (

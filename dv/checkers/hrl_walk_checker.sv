@@ -22,6 +22,9 @@ module hrl_walk_checker
     input logic                     walk_store_row_ctx,
     input logic     [    HIT_W-1:0] walk_store_row_addr,
     input hit_row_t                 store_walk_row_rdata,
+    input logic     [  NUM_CTX-1:0] walk_store_row_sel,
+
+    input bank_gate_t walk_store_bank_gate,
 
     input logic [MAX_HITS-1:0] pend_walk_pending [NUM_CTX],
     input logic [ NUM_CTX-1:0] walk_pend_clear_en,
@@ -196,6 +199,18 @@ module hrl_walk_checker
   assert property (walk_emit_hit_valid && walk_emit_hit.collision |->
       walk_emit_hit.entry && walk_emit_hit.end_first
       && !walk_emit_hit.second_follows && walk_emit_hit.end_cluster);
+
+  // bank and table row gates
+  for (genvar x = 0; x < NUM_CTX; x++) begin : g_gate_ctx
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_gate_bank
+      a_walk_bank_gate_exact :
+      assert property (walk_store_bank_gate[x][bank]
+          == (walk_store_cell_en[bank] && walk_store_cell_ctx == 1'(x)));
+    end
+  end
+
+  a_walk_row_sel_covers :
+  assert property (walk_store_row_en |-> walk_store_row_sel[walk_store_row_ctx]);
 
   // one access per bank and cycle
   for (genvar first = 0; first < ROW_CELLS; first++) begin : g_bank

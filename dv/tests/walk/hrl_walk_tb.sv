@@ -270,6 +270,8 @@ module hrl_walk_tb
   logic                           walk_store_row_en;
   logic                           walk_store_row_ctx;
   logic         [      HIT_W-1:0] walk_store_row_addr;
+  logic         [    NUM_CTX-1:0] walk_store_row_sel;
+  bank_gate_t                     walk_store_bank_gate;
   logic         [   MAX_HITS-1:0] pend_walk_pending     [  NUM_CTX];
   logic         [    NUM_CTX-1:0] pend_walk_cand_valid;
   logic         [      HIT_W-1:0] pend_walk_cand        [  NUM_CTX];
@@ -302,6 +304,8 @@ module hrl_walk_tb
       .walk_store_row_en    (walk_store_row_en),
       .walk_store_row_ctx   (walk_store_row_ctx),
       .walk_store_row_addr  (walk_store_row_addr),
+      .walk_store_row_sel   (walk_store_row_sel),
+      .walk_store_bank_gate (walk_store_bank_gate),
       .pend_walk_pending    (pend_walk_pending),
       .pend_walk_cand_valid (pend_walk_cand_valid),
       .pend_walk_cand       (pend_walk_cand),
