@@ -246,6 +246,29 @@ def corners(build):
 
 
 @case
+def gate_edges(build):
+    rng = random.Random(23)
+    stim = Stimulus()
+
+    # The last hit is the entry, so the hit at channel 255 is walked first and reaches its only
+    # neighbor through the channel 254 read of C1 alone.
+    for time_bin in (10, 0, 63):
+        stim.frame(frame_of(make_hits(rng, [(254, time_bin), (255, time_bin)], shuffle=False)))
+
+    # channel 0 entered first, which reads no channel below
+    for time_bin in (10, 0, 63):
+        stim.frame(frame_of(make_hits(rng, [(1, time_bin), (0, time_bin)], shuffle=False)))
+
+    # diagonal neighbors at both bin edges and a collision at channel 255, in order and shuffled
+    cells = [(254, 1), (255, 0), (254, 62), (255, 63), (254, 30), (255, 30), (255, 30),
+             (1, 62), (0, 63), (1, 1), (0, 0)]
+    stim.frame(frame_of(make_hits(rng, cells, shuffle=False)))
+    stim.frame(frame_of(make_hits(rng, cells)))
+    check_registers(stim)
+    return stim
+
+
+@case
 def sequence_wrap(build):
     rng = random.Random(17)
     stim = Stimulus()
