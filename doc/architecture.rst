@@ -828,27 +828,45 @@ macro pins. RAMs of at most 64 words are flops and have no gate. A macro row
 gate is the x4 cell of the library, because the clock tree does not buffer
 the few macro clock pins behind it.
 
-The cell banks, the hit table and, in F, the pointer table of a frame context
-share one gate enable, ctl_store_gate_en. It is the OR of two terms, and the
-choice of access, which in the walk depends on the previous bank read, stays
-on en. The first term is a flop per context in ``hrl_ctl``, loaded from the
-context's next state. It is high while the context scrubs and from the first
-cycle of the walk offer to the release, which covers the prefetch of the entry
-row during the walk of the other context. It is also high during INIT. The
-second term, ingest_ctl_commit_gate, is decoded in ``hrl_ingest_commit`` from
-the head count of the commit queue, the grant flops, the commit context flop
-and the write stage flops. It is high while the queue head holds an entry of
-the frame that owns the context, from the grant cycle on, and while a commit
-write to the context is in its pipeline. The cell read in the grant cycle
-therefore finds the gate open, and a frame that still waits for its context
-opens no gate. A filling context sees a clock edge only around its commits,
-and neither term is high in the settle cycles. Each payload segment (F) has a
-gate flop of its own in parse. It is set in the cycle before the segment's
-first write and cleared when the frame that holds the segment has left, at the
-free pulse, so it also covers the last read. The rings, the frame queue and
-the commit queue keep gates that follow their accesses, with gate_en equal to
-en and decoded with the row bits of addr, because every term of their enables
-and addresses comes from pointer and state flops.
+Each cell bank of each context has a gate enable of its own, formed in
+``hrl_idstore`` as the OR of one term per source of access. The INIT term is
+init_write_s1 and the scrub term is decoded from the clear flops of
+``hrl_idstore_scrub``. The walk term is walk_store_bank_gate, one flop per
+bank and context in ``hrl_walk`` (bank_gate_s0), loaded one cycle ahead of
+each bank access of the slot. At the slot load it takes the own bank and,
+below channel NUM_CHANNELS - 1, the banks of the channel + 1 row at bin - 1,
+bin and bin + 1 within 0 to NUM_BINS - 1, from the same sources as the slot
+hit. In C0 it takes the banks of the channel - 1 row for C1, built from the
+slot hit alone, so a hit on the last channel still opens them. A hit on
+channel 0 opens none for C1, and the flops are cleared after C1. A collision
+hit or an empty slot opens no bank. The commit term, ingest_store_bank_gate
+of ``hrl_ingest_commit``, is the cell read of the head entry, decoded from
+the queue's head flops, the grant flops and the write stage flag, and the
+cell write of the write stage, decoded from its flops. The write term does
+not wait for the collision check, which reads bank data, so a write dropped
+as a collision still opens its bank. That is the only cycle in which a bank
+gate opens without an access.
+
+The hit table and, in F, the pointer table of a context have a gate per
+macro row (GATE_BY_ADDR 1). The enable is the OR of the scrub read, the
+commit write and walk_store_row_sel, and the row comes from the address. The
+walk's row select is high in C3 for the context of the next read and in an
+idle walk while a frame of one hit or more is offered. It leaves out the pend
+checks of the candidate (cand_ok and frame_ready), which stay on en, so a row
+can open without a read. The address multiplexer of each table is steered by
+the row select instead of the read enable, and the walk's address is chosen
+by frame_last_s2, neighbor_found_s3 and return_ok_s3. The return choice is
+registered in C2 for this reason, which is possible because the walked
+context's pend bits change only in C0. A payload segment (F) is clocked in
+exactly the cycles of its accesses: the registered write of parse, or a beat
+issue of emit. The beat issue is decided from the output credit counter, the
+item FIFO and the beat counter, all flops, and does not depend on
+m_axis_tready or on the ID stack read data in the same cycle.
+
+The rings, the frame queue and the commit queue keep gates that follow their
+accesses, with gate_en equal to en and decoded with the row bits of addr,
+because every term of their enables and addresses comes from pointer and
+state flops.
 
 INIT writes the 16 cell banks one cycle behind STATUS.INIT_BUSY, from the
 second cycle after reset to the first cycle after INIT_BUSY falls, because
@@ -876,23 +894,33 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
      - enable
      - GATE_BY_ADDR
      - why the enable meets the rule
-   * - u_idstore cell banks (16), hit tables (2)
-     - ctl_store_gate_en[ctx]
+   * - u_idstore cell banks (16)
+     - init, scrub, walk and commit terms per bank
      - 0
-     - flops only: one flop per context in hrl_ctl (ctl_store_gate_en_s1),
-       loaded from ctx_state_s0 and store_ctl_init_busy, ORed with
-       ingest_ctl_commit_gate, which is decoded from the commit queue's head
-       count, ctl_ingest_fill_grant_s1 of hrl_ctl and ctx_granted_c0,
-       commit_ctx_c0, valid_c1 and ctx_c1 of hrl_ingest_commit
-   * - u_hitbuf pointer tables (2, F)
-     - ctl_store_gate_en[ctx]
-     - 0
-     - as for the cell banks
+     - flops only: init_write_s1, clear_s3, ctx_s1 and clear_bank_s3 of
+       hrl_idstore_scrub, bank_gate_s0 of hrl_walk, and in
+       hrl_ingest_commit the head count and head flops of the commit queue,
+       ctl_ingest_fill_grant_s1 of hrl_ctl, ctx_granted_c0, commit_ctx_c0,
+       valid_c1, ctx_c1 and hit_c1
+   * - u_idstore hit table rows (8 per context, 1 at the layout size)
+     - scrub read, walk row select or commit write
+     - 1
+     - flops only: read_active_s1, ctx_s1 and row_s1 of hrl_idstore_scrub,
+       valid_c1, ctx_c1 and number_c1 of hrl_ingest_commit, and in hrl_walk
+       state, phase, take_s0, frame_last_s2, slot_hit_s0, neighbor_found_s3,
+       neighbor_cell_s3, return_ok_s3, return_cell_s3, the offer flops of
+       hrl_ctl and the candidate flops of the encoders (level2_s3)
+   * - u_hitbuf pointer table rows (4 per context, 2 at the layout size, F)
+     - walk row select or commit write
+     - 1
+     - as for the hit table rows
    * - u_hitbuf payload segments (12, F)
-     - ingest_hitbuf_gate_en[segment]
+     - payload write or beat issue to the segment
      - 0
-     - one flop per segment in hrl_ingest_parse (segment_gate_s1), set by
-       the segment take and cleared by ctl_ingest_payload_free
+     - flops only: ingest_hitbuf_word_en and ingest_hitbuf_word_addr of
+       hrl_ingest_parse, and in hrl_emit_read the outstanding and beat
+       counters, beat_in_record and the item FIFO's pointers, count and
+       entries
    * - u_emit ID stack ring banks (4, F)
      - bank write or granted bank read
      - 1

@@ -29,6 +29,17 @@ segment freed and taken again in consecutive cycles, frames of zero and one
 hit, collision hits, a reset during an access, the divider's bit count,
 latency and issue interval, and both queues of the merged FIFO.
 
+A fourth change made the gates of the context RAMs and payload segments
+follow each access again, from flops loaded a cycle ahead, and was reviewed
+in the same way before its RTL (R5-1 to R5-3). The two points that review
+left open were settled from the RTL. The beat issue of emit, which opens a
+payload segment for a read, is decided from flops and does not depend on
+m_axis_tready or on ID stack read data in the same cycle, so the segment
+gates follow their accesses without the registered fallback. In the release
+cycle the walk is idle, or in C0 of the next frame's first slot when that
+frame's entry was read in the last slot, so the idle term of the table row
+select opens only the rows of an offered frame's context.
+
 Cases traced and found sound in the first review: straight tracks, channel
 turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
 branch, a 2x2 block, singletons, entry selection right after a cluster ends,
@@ -264,3 +275,44 @@ reset and a TBIN_SHIFT write in mid-frame.
        cells do not depend on the hits per frame, so F is open until it is
        laid out unit by unit.
      - make -C syn pnr-cells, make pnr
+   * - R5-1
+     - high
+     - A hit at channel 255, bin b, whose only neighbor is at channel 254,
+       bin b. Built from the C0 set, which holds no row at the last channel,
+       the C1 bank set is empty, so the C1 read of channel 254 meets closed
+       gates and the pair is split or a stale cell is visited.
+     - The C1 set is loaded in C0 from the slot hit alone: the banks of
+       channel - 1 at bin - 1, bin and bin + 1 within 0 to NUM_BINS - 1, for
+       every non-collision hit off channel 0. The limit NUM_CHANNELS - 1
+       applies to the C0 row only.
+     - gate_edges (new, pairs at channels 254 and 255 and at 1 and 0 at
+       bins 0, 10 and 63), corners; a_walk_bank_gate_exact in every case,
+       in the walk unit testbench and in make formal-walk;
+       a_row_gate_open_on_access. With the C1 set built under the C0 rule,
+       gate_edges and corners fail on a_walk_bank_gate_exact
+   * - R5-2
+     - medium
+     - In C3 of the slot that ends a first side, the plan chose the row
+       address between the return hit and the encoder candidate on the
+       return hit's pend bit, a 1,024-to-1 select, and the row gates of the
+       hit table (8 rows) and pointer table (4 rows, 2 at the layout size)
+       are decoded from that address. The plan also said that only make
+       synth times the row decode, which the 2-row pointer table at the
+       layout size contradicts.
+     - The return choice is registered at the end of C2 (return_ok_s3), so
+       the address is steered by flops. The table address multiplexers are
+       steered by walk_store_row_sel instead of the read enable, and cand_ok
+       and frame_ready stay on en.
+     - make -C syn gate-audit, both builds; a_walk_row_sel_covers,
+       a_table_one_source, a_ptr_one_source in every case; inv_return_ok in
+       make formal-walk. The enable slack is measured by make synth and the
+       layout only
+   * - R5-3
+     - low
+     - At the formal size every array is flops without a gate, so make
+       formal-walk checks no gate.
+     - The harness asserts the walk's gate outputs, which are walk logic
+       alone (a_walk_bank_gate_exact, a_walk_row_sel_covers). That every
+       access meets an open gate is checked in simulation only.
+     - make formal-walk; the RAM wrapper, store and hitbuf checkers in
+       every case

@@ -952,12 +952,6 @@ ingest to ctl
        (F) the payload segments the frame took. dropped is the frame
        record's DROPPED, so for an aborted frame it counts every hit header
        parsed up to the aborting word
-   * - ingest_ctl_commit_gate
-     - [NUM_CTX-1:0]
-     - a commit can access the context's RAMs in this cycle. High while the
-       head of the commit queue is valid and its frame owns the context, from
-       the cycle of ctl_ingest_fill_grant on, and in the cycle of a commit
-       write to the context. Decoded from flops only
 
 ingest_ctl_fill_done is high in the cycle after the frame-end token leaves
 the commit queue. The token needs no cell access and leaves at the earliest
@@ -1019,6 +1013,11 @@ the hit table row is set by the commit stage from the cell it reads.
    * - ingest_store_cell_wdata
      - cell_t
      - valid and hit number
+   * - ingest_store_bank_gate
+     - bank_gate_t
+     - clock gate enable per context and bank: the cell read of the head
+       entry and the cell write of the write stage, also a write that the
+       collision check drops. Decoded from flops only
    * - ingest_store_row_en, ingest_store_row_ctx, ingest_store_row_addr,
        ingest_store_row_wdata
      - logic, logic, [HIT_W-1:0], hit_row_t
@@ -1031,11 +1030,6 @@ the hit table row is set by the commit stage from the cell it reads.
        ingest_hitbuf_word_wdata
      - logic, payload_addr_t, [63:0]
      - payload word write (F), {segment, offset}
-   * - ingest_hitbuf_gate_en
-     - [PAYLOAD_SEGMENTS-1:0]
-     - F: clock gate enable of each payload segment, a flop. High from the
-       cycle of the segment's first word write up to and including the cycle
-       of the free pulse that returns it. Low in S
    * - ingest_pend_set_en, ingest_pend_set_hit
      - [NUM_CTX-1:0], [HIT_W-1:0]
      - set one pend bit
@@ -1064,6 +1058,17 @@ walk, pend, store and hitbuf
    * - walk_store_row_en, walk_store_row_ctx, walk_store_row_addr
      - logic, logic, [HIT_W-1:0]
      - hit table read. The same request reads the pointer table in F
+   * - walk_store_row_sel
+     - [NUM_CTX-1:0]
+     - the walk may read the context's tables in this cycle. It steers the
+       table address and is the walk's term of the table row gates. High
+       whenever walk_store_row_en is high for the context, decided from
+       flops only
+   * - walk_store_bank_gate
+     - bank_gate_t
+     - clock gate enable per context and bank, one flop each, equal in every
+       cycle to the walk's bank accesses (walk_store_cell_en of
+       walk_store_cell_ctx)
    * - store_walk_row_rdata
      - hit_row_t
      - hit table row of the last walk read
@@ -1099,15 +1104,6 @@ ctl to store and pend
      - INIT in progress, high from the first cycle after reset for
        INIT_CYCLES cycles. The INIT writes follow one cycle later, from the
        second cycle after reset to the first cycle after INIT_BUSY falls
-   * - ctl_store_gate_en
-     - [NUM_CTX-1:0]
-     - clock gate enable of the cell banks, the hit table and (F) the pointer
-       table of a context, the OR of a flop of ctl and ingest_ctl_commit_gate.
-       The flop is high while the context scrubs, from the first cycle of the
-       offer to the cycle of walk_ctl_release, and one cycle behind
-       store_ctl_init_busy. In fill the gate follows ingest_ctl_commit_gate,
-       so it is low while a filling context waits for input and during the
-       settle cycles. Low while reset is held
    * - ctl_store_scrub_start, ctl_store_scrub_ctx, ctl_store_scrub_hits
      - pulse, logic, [HIT_COUNT_W-1:0]
      - replay hit table rows 0 to hits-1 of the context and clear each

@@ -49,6 +49,11 @@ traffic shape.
      - channels 0 and 255, a cluster crossing bin 63, two and three hits in
        one cell, null frames, a 1,024-hit zigzag cluster, 1,024 hits of 28
        samples
+   * - gate_edges
+     - hit pairs at channels 254 and 255 and at channels 1 and 0, each at
+       bins 0, 10 and 63, with the hit at channel 255 or 0 walked first, and
+       diagonal pairs at both bin edges with a collision at channel 255, in
+       order and shuffled
    * - sequence_wrap
      - 65,540 null frames and a hit frame, across the 16-bit sequence wrap
    * - idle_one_hit
@@ -232,9 +237,12 @@ take, zero gap between walks), the encoder latency, the clock gates and the
 flop enables of idle contexts, and the sequencing of contexts, emission rings
 and payload segments. Their cover properties form the cover points of the
 test plan, and ``make coverage`` fails if any is never hit. Every access to a
-cell bank, hit table, pointer table or payload segment must fall in a cycle in
-which that RAM's gate enable is high, and no macro row may see a clock edge
-while reset is held or while no frame owns it.
+macro row must fall in a cycle in which that row's gate enable is high, every
+access to a cell bank, hit table, pointer table or payload segment in a cycle
+in which that RAM's own gate term is high, and no macro row may see a clock
+edge while reset is held or while no frame owns it. A bank gate may open
+without an access only for a commit write dropped as a collision, and a
+payload segment is clocked in exactly the cycles of its accesses.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
 whose clock gate is open, and the cell-bank accesses of fill and walk. It
@@ -278,9 +286,12 @@ The harness also fixes the following, which the proof therefore leaves out:
 
 * Charge and peak of a hit carry its context and hit number, and the pointer
   input is tied to zero. These values only pass through the walk.
-* ctl_pend_gate_en and ctl_store_gate_en are held high and the library clock
-  gate is replaced by a wire, so the pend flops load on every edge. The gating
-  is checked by the store and hitbuf checkers in simulation.
+* ctl_pend_gate_en and the commit term of the bank gates are held high and
+  the library clock gate is replaced by a wire, so the pend flops load on
+  every edge. At this size every RAM is a flop array without a gate, so
+  whether each access finds its gate open is checked in simulation only, by
+  the RAM wrapper, store and hitbuf checkers. The walk's own gate outputs
+  are proved (a_walk_bank_gate_exact).
 * The RAMs keep their read data after a write, as the flop arrays do. The
   walk never reads a RAM that a commit writes (property ctx_cells and
   ctx_rows), and the simulation model scrambles that data.
@@ -321,6 +332,10 @@ The properties are immediate assertions in the harness.
      - the store returns the owner of the cell that a commit reads
    * - scrub_done
      - the scrub of an aborted frame reports done after its last cell clear
+   * - a_walk_bank_gate_exact, a_walk_row_sel_covers
+     - each walk bank gate flop is high in exactly the cycles in which the
+       walk accesses that bank of that context, and every walk row read has
+       the row select of its context
 
 The ``prove`` task of ``formal/hrl_walk.sby`` is an unbounded proof by
 1-induction with smtbmc and bitwuzla. The base case checks the state after

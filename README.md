@@ -50,11 +50,11 @@ because its layouts do not yet meet the sign-off rules (see known issues).
   rings are shared by consecutive frames, and the F payload is a ring of 12
   segments of 2,048 words.
 - Every RAM is built from the fakeram7 shape that fits it best, and every
-  macro row sits behind a clock gate whose enable comes from flops. A frame
-  context's RAMs are clocked around its commits and through its walk, a
-  payload segment while it holds a frame and the ring RAMs only when
-  accessed, so an idle context, a free payload segment or an unused ring part
-  sees no clock edge.
+  macro row sits behind a clock gate whose enable comes from flops. Each
+  cell bank, table row, payload segment and ring RAM is clocked only in the
+  cycles of its own accesses, with flops loaded a cycle ahead for the walk's
+  bank reads, so an idle context, a free payload segment or an unused ring
+  part sees no clock edge.
 - APB4 registers: identification, control, status, counters and drain
   measurement. The C header is `sw/hrl_tce_regs.h`.
 
@@ -104,8 +104,13 @@ and emit units have testbenches of their own in `dv/tests/`.
 
 ## Measured results
 
-Figures from the runs of this revision. Each names the make target that
-measured it.
+Each figure names the make target that measured it. The gates of the
+context RAMs and payload segments changed after the last runs of `make test`,
+`make coverage`, `make mutants`, `make synth`, `make power`, `make pnr` and
+`make gls`, so their rows are from the revision before. The exceptions are
+the enabled-flop fractions and macro clock enables, taken from the power
+cases rerun on this revision, and the walk proof and gate audit, which were
+rerun in full.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -114,14 +119,14 @@ measured it.
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
 | STATUS busy bits under traffic | 697,505 STATUS reads in the 96 runs, each checked against the port-event rules of the specification, no mismatch | no mismatch | `make test` |
-| enabled-flop fraction at 10% input load | 4.85% (F), 4.04% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 11.44% (F), 9.83% (S) | for comparison | `make test` (power_full) |
+| enabled-flop fraction at 10% input load | 4.86% (F), 4.04% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 11.52% (F), 9.91% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
-| macro clock enables per cycle | 5.56 of 104 macros (F), 2.62 of 60 (S) at 10% load; 39.29 (F), 27.33 (S) at full load | no edge to a RAM that no frame holds, a gate open in every cycle with an access (bound assertions) | `make test` (power_low, power_full) |
+| macro clock enables per cycle | 0.89 of 104 macros (F), 0.40 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load. The revision before gave 5.56, 2.62, 39.29 and 27.33 | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 346 line points, 99.6% of 564 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the context RAM gates held open; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
+| walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | frame order, tlast, output hold and frame done proved unbounded (3-induction, build F); hit and cluster order bounded to 15 cycles only, see known issues | each hit once, end-to-end order, frames in order | `make formal` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
@@ -163,24 +168,28 @@ and alternating sizes.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
 enables and clock gates themselves, over every register bit that the RTL
-declares: 9,069 in F and 7,576 in S. Synthesis at full size (`make synth`)
-keeps 8,925 and 7,200 flops of them. The others are constant or unused in
-their build, for example the committed field of the parse summaries or, in
-S, the payload pointers of the parse pipeline. Synthesis slack is taken after
-synthesis with ideal clocks and without the reset-synchronizer paths, which
-are timed only once the reset tree is buffered.
+declares: 9,067 in F and 7,590 in S. Synthesis at full size (`make synth`)
+kept 8,925 and 7,200 flops of the 9,069 and 7,576 of the revision before. The
+others are constant or unused in their build, for example the committed field
+of the parse summaries or, in S, the payload pointers of the parse pipeline.
+Synthesis slack is taken after synthesis with ideal clocks and without the
+reset-synchronizer paths, which are timed only once the reset tree is
+buffered.
 
 Every macro row sits behind its own clock gate, whose enable comes from flops
-(`make -C syn gate-audit`). A frame context's cell banks, hit table and
-pointer table are clocked around each of its commits and through its walk, a
-payload segment while it holds a frame, and the ring and queue RAMs only in a
-cycle in which they are accessed. Before this revision the gates of the
-context RAMs followed each access, which gave 0.93 macro clock enables per
-cycle at 10% load and 7.92 at full load in F, and 13.3 and 23.0 mW. That
-enable was decoded from the walk's neighbor choice, which depends on the
-previous bank read, and missed setup after clock tree synthesis (see known
-issues). Most of the macro power at 10% load is the leakage of the fakeram
-Liberty models, which does not depend on load.
+(`make -C syn gate-audit`). Each cell bank, hit table row, pointer table
+row, payload segment and ring or queue RAM is clocked only in a cycle in
+which it is accessed. The walk's bank gates are flops loaded one cycle ahead
+of each access of the slot, and its table row select is decoded from the
+slot phase and its registered choices, so no enable depends on the bank read
+of the same cycle. A bank gate opens without an access only for a commit
+write that the collision check drops, and a table row only when the walk's
+candidate fails its pend check. Two revisions before this one, the context
+RAM gates also followed each access (0.93 and 7.92 macro clock enables per
+cycle in F at 10% and full load), but that enable was decoded from the
+walk's neighbor choice, which depends on the previous bank read, and missed
+setup after clock tree synthesis. Most of the macro power at 10% load is the
+leakage of the fakeram Liberty models, which does not depend on load.
 
 The layout is made at 128 hits a frame (HIT_W = 7 under the define
 `HRL_LAYOUT`, make variable `HRL_SIZE=layout`) with all 256 channels and 64
@@ -277,19 +286,23 @@ must stay below 40,000.
   hrl_walk, hrl_idstore and both hrl_pend at full size (about 25,000 cells)
   needs a module that holds them and a port reference other than the reset
   synchronizer (design review R4-5). Neither exists.
-- Macro clock power rose with the clock-gate rule. A context's eight banks,
-  hit table and pointer table are clocked in every cycle of its walk,
-  although a slot of five cycles reads at most seven bank words and one row
-  of each table, and a held payload segment in every cycle. At full load F
-  takes 69.2 mW against 23.0 mW before, and 39.29 macro clock enables per
-  cycle against 7.92. Gating each RAM by the walk slot's phase flops and the
-  current hit's channel parity, which are known a cycle ahead, would recover
-  most of it. The larger number of smaller macros also raised the fakeram
-  leakage from 8.5 to 13.4 mW in F.
-- The gate enable of the context RAMs is the OR of a ctl flop and a commit
-  request decoded from ingest flops. The path is timed by `make synth` only,
-  and the walk proof holds the gate open, so the gate logic is checked by the
-  bound assertions in simulation alone.
+- The power figures of `make power` (69.2 mW for F at full load, 13.4 mW of
+  it fakeram leakage) are from the revision before, whose context RAMs were
+  clocked through the whole walk and whose payload segments were clocked
+  while held. With each RAM now clocked only at its accesses, the macro
+  clock enables per cycle measured by the power checker fell from 39.29 to
+  7.80 in F and from 27.33 to 3.55 in S at full load, and from 5.56 to 0.89
+  and from 2.62 to 0.40 at 10% load. `make power` has not run on this
+  revision. The larger number of smaller macros also raised the fakeram
+  leakage from 8.5 to 13.4 mW in F, which the gating does not reduce.
+- The gate enables of the context RAMs and payload segments are deeper than
+  before: a 3-bit row decode after the walk's address multiplexer for the
+  hit and pointer tables, and the beat issue and segment adder of emit for
+  the payload. Their slack has not been measured, because `make synth` and
+  the layout have not run on this revision. At the formal size every RAM is
+  flops without a gate, so the walk proof checks the walk's gate outputs
+  (a_walk_bank_gate_exact) but not that each access meets an open gate,
+  which the bound assertions check in simulation alone.
 - The order of a frame's hits and clusters at the emit output is checked
   formally only by bounded model checking, 15 cycles from reset (make formal,
   emit task cluster). That reaches the first hit words of the first frame, but
@@ -319,8 +332,9 @@ must stay below 40,000.
   because the ready flop reserves room for two words of two entries each and
   ignores a pop in the same cycle. No rate case is affected.
 - The power checker counts every declared register bit, 144 more than
-  synthesis keeps in F and 376 more in S, so the enabled-flop fraction it
-  prints is low by about 2% (F) and 5% (S) of its value. The widths follow the
+  synthesis kept in F and 376 more in S on the revision before (not yet
+  synthesized on this one), so the enabled-flop fraction it prints is low by
+  about 2% (F) and 5% (S) of its value. The widths follow the
   declarations, but a register added to the RTL must still be added to the
   checker with its enable.
 - Between 12 cycles after a frame's input tlast and its first output beat the
