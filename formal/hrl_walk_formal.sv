@@ -1309,8 +1309,9 @@ module hrl_walk_formal
     end
   end
 
-  // walk gates: each bank gate is open in exactly the cycles of the walk's accesses to that bank
-  // of that context, and a table row read always has its context's row select
+  // walk gates
+  // Each bank gate is open in exactly the cycles of the walk's accesses to that bank of that
+  // context, and a table row read always has the row select of its context.
   bank_gate_t walk_bank_access;
 
   always_comb begin

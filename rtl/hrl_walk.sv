@@ -534,8 +534,8 @@ module hrl_walk
   end
 
   // bank gates
-  // Each bank gate is loaded one cycle ahead of the slot's access to that bank: at the slot load
-  // for the own clear and the channel + 1 row in C0, and in C0 for the channel - 1 row in C1. The
+  // Each bank gate is loaded one cycle ahead of the slot's access to that bank, at the slot load
+  // for the own clear and the channel + 1 row of C0 and in C0 for the channel - 1 row of C1. The
   // C1 set comes from the slot hit itself, because at the last channel C0 reads no row at all.
   function automatic logic [NUM_BANKS-1:0] row_banks(input logic [CH_W-1:0] channel,
                                                      input logic [BIN_W-1:0] bin);
