@@ -62,7 +62,7 @@ if {[current_design] ne "hrl_loop_partition"} {
   # of the period to each half inside and 20% to ingest. The whole row takes it, although only its
   # collision bit is late.
   set_input_delay -max [expr {$clk_period * $clk_io_logic_pct}] -clock clk \
-    -reference_pin $io_reference [loop_ports {ctl_store_gate_en* ctl_pend_gate_en*
+    -reference_pin $io_reference [loop_ports {ingest_store_bank_gate* ctl_pend_gate_en*
     ingest_store_cell_en ingest_store_cell_we ingest_store_row_wdata* hitbuf_walk_ptr_rdata*}]
 
   # the pointer table in hitbuf decodes the walk's row request as the hit table does inside

@@ -11,7 +11,6 @@ module hrl_loop_partition
     input logic rst_n,
 
     // ctl
-    input  logic        [    NUM_CTX-1:0] ctl_store_gate_en,
     input  logic        [    NUM_CTX-1:0] ctl_pend_gate_en,
     input  logic        [    NUM_CTX-1:0] ctl_pend_clear_all,
     input  logic                          ctl_store_scrub_start,
@@ -27,25 +26,27 @@ module hrl_loop_partition
     output logic                          walk_ctl_active,
 
     // ingest
-    input  logic                       ingest_store_cell_en,
-    input  logic                       ingest_store_cell_we,
-    input  logic                       ingest_store_cell_ctx,
-    input  logic     [     BANK_W-1:0] ingest_store_cell_bank,
-    input  logic     [CELL_ADDR_W-1:0] ingest_store_cell_addr,
-    input  cell_t                      ingest_store_cell_wdata,
-    input  logic                       ingest_store_row_en,
-    input  logic                       ingest_store_row_ctx,
-    input  logic     [      HIT_W-1:0] ingest_store_row_addr,
-    input  hit_row_t                   ingest_store_row_wdata,
-    input  logic     [    NUM_CTX-1:0] ingest_pend_set_en,
-    input  logic     [      HIT_W-1:0] ingest_pend_set_hit,
-    output cell_t                      store_cell_rdata       [NUM_CTX][NUM_BANKS],
+    input  logic                         ingest_store_cell_en,
+    input  logic                         ingest_store_cell_we,
+    input  logic                         ingest_store_cell_ctx,
+    input  logic       [     BANK_W-1:0] ingest_store_cell_bank,
+    input  logic       [CELL_ADDR_W-1:0] ingest_store_cell_addr,
+    input  cell_t                        ingest_store_cell_wdata,
+    input  logic                         ingest_store_row_en,
+    input  logic                         ingest_store_row_ctx,
+    input  logic       [      HIT_W-1:0] ingest_store_row_addr,
+    input  hit_row_t                     ingest_store_row_wdata,
+    input  logic       [    NUM_CTX-1:0] ingest_pend_set_en,
+    input  bank_gate_t                   ingest_store_bank_gate,
+    input  logic       [      HIT_W-1:0] ingest_pend_set_hit,
+    output cell_t                        store_cell_rdata       [NUM_CTX][NUM_BANKS],
 
     // hitbuf
-    output logic                     walk_store_row_en,
-    output logic                     walk_store_row_ctx,
-    output logic         [HIT_W-1:0] walk_store_row_addr,
-    input  payload_ptr_t             hitbuf_walk_ptr_rdata,
+    output logic                       walk_store_row_en,
+    output logic                       walk_store_row_ctx,
+    output logic         [  HIT_W-1:0] walk_store_row_addr,
+    output logic         [NUM_CTX-1:0] walk_store_row_sel,
+    input  payload_ptr_t               hitbuf_walk_ptr_rdata,
 
     // emit
     output logic        walk_emit_frame_start,
@@ -60,6 +61,7 @@ module hrl_loop_partition
   logic [NUM_BANKS-1:0] walk_store_cell_we;
   logic [CELL_ADDR_W-1:0] walk_store_cell_addr[NUM_BANKS];
   hit_row_t store_walk_row_rdata;
+  bank_gate_t walk_store_bank_gate;
   logic [NUM_CTX-1:0] walk_pend_clear_en;
   logic [HIT_W-1:0] walk_pend_clear_hit;
   logic [MAX_HITS-1:0] pend_walk_pending[NUM_CTX];
@@ -70,7 +72,6 @@ module hrl_loop_partition
   hrl_idstore u_idstore (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .ctl_store_gate_en      (ctl_store_gate_en),
       .ingest_store_cell_en   (ingest_store_cell_en),
       .ingest_store_cell_we   (ingest_store_cell_we),
       .ingest_store_cell_ctx  (ingest_store_cell_ctx),
@@ -88,13 +89,16 @@ module hrl_loop_partition
       .walk_store_row_en      (walk_store_row_en),
       .walk_store_row_ctx     (walk_store_row_ctx),
       .walk_store_row_addr    (walk_store_row_addr),
+      .walk_store_row_sel     (walk_store_row_sel),
       .store_cell_rdata       (store_cell_rdata),
       .store_walk_row_rdata   (store_walk_row_rdata),
       .ctl_store_scrub_start  (ctl_store_scrub_start),
       .ctl_store_scrub_ctx    (ctl_store_scrub_ctx),
       .ctl_store_scrub_hits   (ctl_store_scrub_hits),
       .store_ctl_scrub_done   (store_ctl_scrub_done),
-      .store_ctl_init_busy    (store_ctl_init_busy)
+      .store_ctl_init_busy    (store_ctl_init_busy),
+      .ingest_store_bank_gate (ingest_store_bank_gate),
+      .walk_store_bank_gate   (walk_store_bank_gate)
   );
 
   // pending registers, one per context
@@ -136,6 +140,8 @@ module hrl_loop_partition
       .walk_store_row_en    (walk_store_row_en),
       .walk_store_row_ctx   (walk_store_row_ctx),
       .walk_store_row_addr  (walk_store_row_addr),
+      .walk_store_row_sel   (walk_store_row_sel),
+      .walk_store_bank_gate (walk_store_bank_gate),
       .walk_pend_clear_en   (walk_pend_clear_en),
       .walk_pend_clear_hit  (walk_pend_clear_hit),
       .pend_walk_pending    (pend_walk_pending),
