@@ -50,6 +50,8 @@ module hrl_emit_order_checker
   typedef struct packed {
     item_kind_e                  kind;
     logic                        second;
+    logic                        stack_wrap;
+    logic                        record_last;
     payload_ptr_t                ptr;
     logic [HIT_COUNT_W-1:0]      size;
     logic                        collision;
@@ -74,41 +76,58 @@ module hrl_emit_order_checker
   endfunction
 
   // expected output, built from the walk events
-  item_t                                           expected          [$];
-  payload_ptr_t                                    first_side        [$];
+  item_t                                           expected           [$];
+  payload_ptr_t                                    first_side         [$];
   frame_desc_t                                     frame_desc;
   logic         [                 HIT_COUNT_W-1:0] cluster_size;
   logic                                            cluster_collision;
   logic         [                 HIT_COUNT_W-1:0] frame_clusters;
-  logic         [HIT_COUNT_W+FRAME_SEGMENTS_W-1:0] done_hits         [$];
+  logic         [HIT_COUNT_W+FRAME_SEGMENTS_W-1:0] done_hits          [$];
+
+  // ring places and reservations, counted from the walk events and frame_done
+  logic         [           STACK_RING_ADDR_W-1:0] stack_allocated;
+  logic         [           STACK_RING_ADDR_W-1:0] cluster_header;
+  logic         [          RECORD_RING_ADDR_W-1:0] record_slot;
+  int unsigned                                     reserved_hits;
+  int unsigned                                     frames_in_emission;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected.delete();
       first_side.delete();
       done_hits.delete();
-      cluster_size      <= '0;
-      cluster_collision <= 1'b0;
-      frame_clusters    <= '0;
+      cluster_size       <= '0;
+      cluster_collision  <= 1'b0;
+      frame_clusters     <= '0;
+      stack_allocated    <= '0;
+      cluster_header     <= '0;
+      record_slot        <= '0;
+      reserved_hits      <= 0;
+      frames_in_emission <= 0;
     end else begin
-      frame_desc_t                   desc;
-      logic        [HIT_COUNT_W-1:0] size;
-      logic                          collision;
-      logic        [HIT_COUNT_W-1:0] clusters;
-      item_t                         item;
+      frame_desc_t                         desc;
+      logic        [      HIT_COUNT_W-1:0] size;
+      logic                                collision;
+      logic        [      HIT_COUNT_W-1:0] clusters;
+      logic        [STACK_RING_ADDR_W-1:0] header;
+      item_t                               item;
 
       desc      = walk_emit_frame_start ? walk_emit_frame : frame_desc;
       size      = cluster_size;
       collision = cluster_collision;
       clusters  = walk_emit_frame_start ? '0 : frame_clusters;
+      header    = cluster_header;
 
       if (walk_emit_hit_valid) begin
         if (walk_emit_hit.entry) begin
           first_side.delete();
           size      = '0;
           collision = walk_emit_hit.collision;
+          header    = stack_allocated;
         end
         size = size + 1'b1;
+        stack_allocated <= stack_allocated
+            + (walk_emit_hit.entry ? STACK_RING_ADDR_W'(2) : STACK_RING_ADDR_W'(1));
 
         // first side backward once it ends, second side as it comes
         if (BUILD == BUILD_F) begin
@@ -145,12 +164,15 @@ module hrl_emit_order_checker
           mask.hit_count   = '1;
           item             = '0;
           item.kind        = ITEM_CLUSTER;
+          item.stack_wrap  = 32'(header) + 32'(size) >= STACK_RING_DEPTH;
+          item.record_last = record_slot == RECORD_RING_ADDR_W'(RECORD_RING_DEPTH - 1);
           item.size        = size;
           item.collision   = collision;
           item.record      = record;
           item.mask        = mask;
           expected.push_back(item);
           clusters = clusters + 1'b1;
+          record_slot <= record_slot + 1'b1;
         end
       end
 
@@ -180,9 +202,15 @@ module hrl_emit_order_checker
       if (walk_emit_frame_start) begin
         frame_desc <= walk_emit_frame;
       end
-      cluster_size      <= size;
+      cluster_size <= size;
       cluster_collision <= collision;
-      frame_clusters    <= clusters;
+      frame_clusters <= clusters;
+      cluster_header <= header;
+      reserved_hits     <= reserved_hits
+          + (walk_emit_frame_start ? 32'(walk_emit_frame.hits) : 0)
+          - (emit_ctl_frame_done ? 32'(emit_ctl_frame_hits) : 0);
+      frames_in_emission <= frames_in_emission + 32'(walk_emit_frame_start)
+          - 32'(emit_ctl_frame_done);
 
       // output side
       if (beat && expected.size() != 0) begin
@@ -340,6 +368,18 @@ module hrl_emit_order_checker
   ))
   else $error("emit order: cluster_sent missing after a record");
 
+  // a cluster record or frame record leaving after a ring wrap or with the rings full
+  record_wrap_cover :
+  cover property (beat && head_valid && head.kind == ITEM_CLUSTER && item_last && head.record_last);
+
+  rings_full_cover :
+  cover property (beat && head_valid && head.kind == ITEM_CLUSTER && item_last
+                  && reserved_hits == RECORD_RING_DEPTH);
+
+  frames_full_cover :
+  cover property (beat && head_valid && head.kind == ITEM_FRAME && item_last
+                  && frames_in_emission == EMIT_FRAMES);
+
   // coverage, hit beats exist in F only
   if (BUILD == BUILD_F) begin : g_hit_covers
     second_side_cover :
@@ -347,6 +387,10 @@ module hrl_emit_order_checker
 
     stall_cover :
     cover property (m_axis_tvalid && !m_axis_tready && head_valid && head.kind == ITEM_HIT);
+
+    stack_wrap_cover :
+    cover property (beat && head_valid && head.kind == ITEM_CLUSTER && item_last
+                    && head.stack_wrap);
   end
 
 endmodule
