@@ -1,0 +1,45 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+prove: read_slang -DHRL_SMALL --top hrl_emit_order_formal -f files.f
+cover: read_slang -DHRL_SMALL -G COVERS=1 --top hrl_emit_order_formal -f files.f
+prep -top hrl_emit_order_formal
+cover: chformal -assert2assume
+
+[file files.f]
+hrl_pkg.sv
+hrl_emit_pkg.sv
+hrl_emit_ram_free.sv
+hrl_emit_fifo.sv
+hrl_emit_div_free.sv
+hrl_emit_frames.sv
+hrl_emit_stack.sv
+hrl_emit_read.sv
+hrl_emit_axis.sv
+hrl_emit.sv
+hrl_emit_order_formal.sv
+
+[files]
+../rtl/hrl_pkg.sv
+../rtl/hrl_emit_pkg.sv
+hrl_emit_ram_free.sv
+../rtl/hrl_emit_fifo.sv
+hrl_emit_div_free.sv
+../rtl/hrl_emit_frames.sv
+../rtl/hrl_emit_stack.sv
+../rtl/hrl_emit_read.sv
+../rtl/hrl_emit_axis.sv
+../rtl/hrl_emit.sv
+hrl_emit_order_formal.sv

@@ -1,0 +1,2579 @@
+module hrl_emit_order_formal
+  import hrl_pkg::*;
+  import hrl_emit_pkg::*;
+#(
+    // The covers start from any state that meets every check, which the cover task assumes,
+    // instead of from reset.
+    parameter bit COVERS = 1'b0
+) (
+    input logic                            clk,
+    input logic                            env_start,
+    input frame_desc_t                     env_desc,
+    input logic                            env_hit,
+    input logic                            env_close_first,
+    input logic                            env_second,
+    input logic                            env_close,
+    input logic                            env_collision,
+    input logic          [HIT_WORDS_W-1:0] env_words,
+    input payload_addr_t                   env_payload_start,
+    input logic                            env_end,
+    input logic                            m_axis_tready
+);
+
+  localparam int unsigned OUT_W = AXIS_OUT_F_W;
+  localparam int unsigned LIN_W = SEGMENT_W + SEGMENT_ADDR_W;
+  localparam int unsigned PAYLOAD_WORDS = PAYLOAD_SEGMENTS * SEGMENT_WORDS;
+  localparam int unsigned WINDOW_WORDS = HIT_WORDS_MAX;
+  localparam int unsigned GAP_W = 3;
+  localparam int unsigned RING_W = STACK_RING_ADDR_W;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned TAG_W = FRAME_TAG_W;
+  localparam int unsigned HELD_FRAMES_W = EMIT_FRAMES_W + 1;
+  localparam int unsigned HELD_STACK_W = STACK_RING_ADDR_W + 1;
+  localparam int unsigned HELD_RECORDS_W = RECORD_RING_ADDR_W + 1;
+  localparam int unsigned ITEM_DEPTH = ITEM_FIFO_DEPTH;
+  localparam int unsigned SKID_DEPTH = AXIS_DEPTH - 1;
+  localparam int unsigned FLIGHT = SKID_DEPTH + 2;
+  localparam logic [3:0] PAYLOAD_TAG = 4'hA;
+
+  // walker state encoding of hrl_emit_read
+  localparam logic [2:0] WALKER_IDLE = 3'd0;
+  localparam logic [2:0] WALKER_NEXT = 3'd1;
+  localparam logic [2:0] WALKER_HEADER = 3'd2;
+  localparam logic [2:0] WALKER_FIRST = 3'd3;
+  localparam logic [2:0] WALKER_SECOND = 3'd4;
+  localparam logic [2:0] WALKER_SECOND_WAIT = 3'd5;
+
+  // item of the emitter's item queue, as hrl_emit_read declares it
+  typedef struct packed {
+    logic           frame_end;
+    logic           hit;
+    logic           cluster_end;
+    payload_ptr_t   ptr;
+    frame_summary_t frame;
+  } read_item_t;
+
+  // beat of the output skid buffer, as hrl_emit_axis declares it
+  typedef struct packed {
+    logic [OUT_W-1:0] data;
+    beat_side_t       side;
+  } axis_beat_t;
+
+  // record fields waiting for the divider, as hrl_emit_stack declares them
+  typedef struct packed {
+    logic                        collision;
+    logic                        frame_edge;
+    logic                        charge_zero;
+    logic [CH_W-1:0]             channel_min;
+    logic [CH_W-1:0]             channel_max;
+    logic [BIN_W-1:0]            bin_min;
+    logic [BIN_W-1:0]            bin_max;
+    logic [HIT_COUNT_W-1:0]      count;
+    logic [SAMPLE_W-1:0]         peak;
+    logic [CLUSTER_CHARGE_W-1:0] charge;
+  } stack_side_t;
+
+  // payload ring arithmetic on linear word numbers
+  function automatic logic [LIN_W-1:0] ring_sub(input logic [LIN_W-1:0] word,
+                                                input logic [LIN_W-1:0] base);
+    logic [LIN_W:0] difference;
+    difference = {1'b0, word} - {1'b0, base};
+    if (word < base) begin
+      difference = difference + (LIN_W + 1)'(PAYLOAD_WORDS);
+    end
+    return difference[LIN_W-1:0];
+  endfunction
+
+  // The words of ptr lie outside the window of eight words at base. The emitter stops a hit at
+  // word count minus one, so a count of zero reads 16 words.
+  function automatic logic clear_of(input payload_ptr_t ptr, input logic [LIN_W-1:0] base);
+    logic [LIN_W-1:0] distance;
+    distance = ring_sub(ptr.start, base);
+    return ptr.start.segment < SEGMENT_W'(PAYLOAD_SEGMENTS) && distance >= LIN_W'(WINDOW_WORDS)
+        && 32'(distance) + 32'(HIT_WORDS_W'(ptr.words - 1'b1)) < PAYLOAD_WORDS;
+  endfunction
+
+  // output word of the payload model at a linear address
+  function automatic logic [OUT_W-1:0] payload_word(input logic [LIN_W-1:0] word);
+    return {PAYLOAD_TAG, (OUT_W - 4 - LIN_W)'(0), word};
+  endfunction
+
+  // position of word data in the window at base, or WINDOW_WORDS if outside
+  function automatic logic [HIT_WORDS_W-1:0] window_word(input logic [OUT_W-1:0] data,
+                                                         input logic [LIN_W-1:0] base);
+    logic [LIN_W-1:0] distance;
+    distance = ring_sub(data[LIN_W-1:0], base);
+    if (data[OUT_W-1-:4] == PAYLOAD_TAG && data[OUT_W-5:LIN_W] == '0
+        && data[LIN_W-1-:SEGMENT_W] < SEGMENT_W'(PAYLOAD_SEGMENTS)
+        && distance < LIN_W'(WINDOW_WORDS)) begin
+      return HIT_WORDS_W'(distance);
+    end
+    return HIT_WORDS_W'(WINDOW_WORDS);
+  endfunction
+
+  // reset in the first cycle
+  logic rst_n = COVERS;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  // Watched entries. The solver picks frame F by its sequence number, cluster K by its place in
+  // F, and hits A and B by their place in K in walk order. A and B get the payload windows at
+  // window_a and window_b, which no other hit uses. The ring slots of K's header, of K's record
+  // and of F's summary are fixed here and tied to K and F when they appear.
+  logic [             SEQ_W-1:0] watch_seq;
+  logic [             HIT_W-1:0] watch_cluster;
+  logic [             HIT_W-1:0] watch_index_a;
+  logic [             HIT_W-1:0] watch_index_b;
+  logic [             LIN_W-1:0] window_a;
+  logic [             LIN_W-1:0] window_b;
+  logic [            RING_W-1:0] header_slot;
+  logic [RECORD_RING_ADDR_W-1:0] record_slot;
+  logic [     EMIT_FRAMES_W-1:0] queue_slot;
+
+  // the choices start free and never change
+  always_ff @(posedge clk) begin
+    watch_seq     <= watch_seq;
+    watch_cluster <= watch_cluster;
+    watch_index_a <= watch_index_a;
+    watch_index_b <= watch_index_b;
+    window_a      <= window_a;
+    window_b      <= window_b;
+    header_slot   <= header_slot;
+    record_slot   <= record_slot;
+    queue_slot    <= queue_slot;
+  end
+
+  logic [RING_W-1:0] slot_a;
+  logic [RING_W-1:0] slot_b;
+  logic [ LIN_W-1:0] window_gap;
+
+  assign slot_a = header_slot + RING_W'(watch_index_a) + 1'b1;
+  assign slot_b = header_slot + RING_W'(watch_index_b) + 1'b1;
+  assign window_gap = ring_sub(window_b, window_a);
+
+  always_comb begin
+    assume (watch_index_a < watch_index_b);
+    assume (window_a < LIN_W'(PAYLOAD_WORDS) && window_b < LIN_W'(PAYLOAD_WORDS));
+    assume (window_gap >= LIN_W'(WINDOW_WORDS)
+            && window_gap <= LIN_W'(PAYLOAD_WORDS - WINDOW_WORDS));
+  end
+
+  // emit under test
+  logic                                 walk_emit_frame_start;
+  frame_desc_t                          walk_emit_frame;
+  logic                                 walk_emit_hit_valid;
+  walk_hit_t                            walk_emit_hit;
+  logic                                 walk_emit_frame_end;
+  logic                                 emit_hitbuf_word_en;
+  payload_addr_t                        emit_hitbuf_word_addr;
+  logic          [       AXIS_IN_W-1:0] hitbuf_emit_word_rdata;
+  logic          [           OUT_W-1:0] m_axis_tdata;
+  logic                                 m_axis_tvalid;
+  logic                                 m_axis_tlast;
+  logic                                 emit_ctl_frame_done;
+  logic          [     HIT_COUNT_W-1:0] emit_ctl_frame_hits;
+  logic          [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments;
+  logic                                 emit_ctl_cluster_sent;
+  logic                                 emit_ctl_cluster_collision;
+
+  hrl_emit #(
+      .BUILD(BUILD_F)
+  ) u_emit (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .walk_emit_frame_start     (walk_emit_frame_start),
+      .walk_emit_frame           (walk_emit_frame),
+      .walk_emit_hit_valid       (walk_emit_hit_valid),
+      .walk_emit_hit             (walk_emit_hit),
+      .walk_emit_frame_end       (walk_emit_frame_end),
+      .emit_hitbuf_word_en       (emit_hitbuf_word_en),
+      .emit_hitbuf_word_addr     (emit_hitbuf_word_addr),
+      .hitbuf_emit_word_rdata    (hitbuf_emit_word_rdata),
+      .m_axis_tdata              (m_axis_tdata),
+      .m_axis_tvalid             (m_axis_tvalid),
+      .m_axis_tready             (m_axis_tready),
+      .m_axis_tlast              (m_axis_tlast),
+      .emit_ctl_frame_done       (emit_ctl_frame_done),
+      .emit_ctl_frame_hits       (emit_ctl_frame_hits),
+      .emit_ctl_frame_segments   (emit_ctl_frame_segments),
+      .emit_ctl_cluster_sent     (emit_ctl_cluster_sent),
+      .emit_ctl_cluster_collision(emit_ctl_cluster_collision)
+  );
+
+  // Every reference into hrl_emit is made in this block, and the rest of the harness uses these
+  // names only.
+
+  // ring and frame queue ports
+  logic                                     idstack_write;
+  logic            [            RING_W-1:0] idstack_write_addr;
+  stack_entry_t                             idstack_write_data;
+  logic                                     idstack_read;
+  logic            [            RING_W-1:0] idstack_read_addr;
+  stack_entry_t                             idstack_read_data;
+  logic                                     record_write;
+  logic            [RECORD_RING_ADDR_W-1:0] record_write_addr;
+  cluster_record_t                          record_write_data;
+  logic                                     record_read;
+  logic            [RECORD_RING_ADDR_W-1:0] record_read_addr;
+  cluster_record_t                          record_read_data;
+  logic                                     queue_push;
+  logic                                     queue_pop;
+  logic                                     queue_head_valid;
+  frame_summary_t                           queue_head;
+  walk_progress_t                           walk_progress;
+
+  // walk side
+  logic            [            RING_W-1:0] stack_top;
+  logic            [            RING_W-1:0] stack_header_addr;
+  logic            [       HIT_COUNT_W-1:0] stack_first_length;
+  logic                                     stack_hit_write;
+  logic            [            RING_W-1:0] stack_hit_addr;
+  stack_entry_t                             stack_hit_data;
+  logic                                     stack_header_write_s1;
+  logic            [            RING_W-1:0] stack_header_addr_s1;
+  stack_entry_t                             stack_header_data_s1;
+  logic                                     stack_header_write_s2;
+  logic            [            RING_W-1:0] stack_header_addr_s2;
+  stack_entry_t                             stack_header_data_s2;
+  frame_desc_t                              stack_walk_desc;
+  logic            [       HIT_COUNT_W-1:0] stack_walk_clusters;
+  logic                                     acc_valid_s1;
+  logic                                     acc_valid_s2;
+  logic                                     acc_entry_s1;
+  logic                                     acc_collision_s1;
+  logic                                     acc_end_s1;
+  logic                                     acc_end_s2;
+  logic            [      HIT_CHARGE_W-1:0] acc_charge_s1;
+  logic            [       HIT_COUNT_W-1:0] acc_count;
+  logic                                     acc_collision;
+  logic            [  CLUSTER_CHARGE_W-1:0] acc_charge;
+  logic                                     acc_finish_s3;
+  logic            [        QUOTIENT_W-1:0] div_valid;
+  stack_side_t                              side_entries          [                4];
+  logic            [                   1:0] side_read_ptr;
+  logic            [                   1:0] side_write_ptr;
+  logic            [                   2:0] side_count;
+  logic                                     record_write_s4;
+  cluster_record_t                          record_data_s4;
+  logic                                     stack_summary_push;
+  frame_summary_t                           stack_summary;
+  logic            [    RECORD_COUNT_W-1:0] stack_records_written;
+
+  // frame queue
+  frame_summary_t                           queue_items           [                2];
+  logic            [                   1:0] queue_count;
+  logic                                     queue_read_pending;
+  logic            [       EMIT_FRAMES_W:0] queue_write_index;
+  logic            [       EMIT_FRAMES_W:0] queue_read_index;
+  logic                                     queue_ram_write;
+  logic                                     queue_ram_read;
+  logic            [     EMIT_FRAMES_W-1:0] queue_ram_addr;
+  frame_summary_t                           queue_ram_wdata;
+  frame_summary_t                           queue_ram_rdata;
+
+  // walker and emitter
+  logic            [                   2:0] walker_state;
+  logic            [             TAG_W-1:0] walker_frames;
+  logic            [       HIT_COUNT_W-1:0] walker_cluster;
+  logic            [            RING_W-1:0] walker_headers;
+  logic            [            RING_W-1:0] walker_header;
+  logic            [            RING_W-1:0] walker_addr;
+  logic            [            RING_W-1:0] walker_next;
+  logic            [       HIT_COUNT_W-1:0] walker_left;
+  logic                                     walker_second;
+  logic                                     walker_item_pending;
+  logic                                     walker_read_second;
+  logic                                     walker_read_end;
+  logic                                     item_push;
+  read_item_t                               item_push_data;
+  logic                                     item_pop;
+  read_item_t                               item_entries          [       ITEM_DEPTH];
+  logic            [                   1:0] item_read_ptr;
+  logic            [                   1:0] item_write_ptr;
+  logic            [                   2:0] item_count;
+  logic            [    RECORD_COUNT_W-1:0] prefetch_count;
+  logic                                     prefetch_pending;
+  cluster_record_t                          record_entries        [RECORD_FIFO_DEPTH];
+  logic                                     record_read_ptr;
+  logic                                     record_write_ptr;
+  logic            [                   1:0] record_count;
+  logic            [                   1:0] outstanding;
+  logic            [       HIT_WORDS_W-1:0] beat_index;
+  logic                                     beat_in_record;
+  logic                                     issue_record;
+  logic                                     beat_valid_s1;
+  logic            [             OUT_W-1:0] beat_data_s1;
+  beat_side_t                               beat_side_s1;
+
+  // output buffer
+  logic                                     out_valid;
+  logic                                     out_last;
+  axis_beat_t                               out_beat;
+  axis_beat_t                               skid_entries          [       SKID_DEPTH];
+  logic                                     skid_read_ptr;
+  logic                                     skid_write_ptr;
+  logic            [                   1:0] skid_count;
+
+  assign idstack_write         = u_emit.stack_idstack_we;
+  assign idstack_write_addr    = u_emit.stack_idstack_addr;
+  assign idstack_write_data    = u_emit.stack_idstack_wdata;
+  assign idstack_read          = u_emit.read_idstack_req && u_emit.idstack_read_grant;
+  assign idstack_read_addr     = u_emit.read_idstack_addr;
+  assign idstack_read_data     = u_emit.idstack_read_rdata;
+  assign record_write          = u_emit.stack_record_we;
+  assign record_write_addr     = u_emit.stack_record_addr;
+  assign record_write_data     = u_emit.stack_record_wdata;
+  assign record_read           = u_emit.read_record_req && u_emit.record_read_grant;
+  assign record_read_addr      = u_emit.read_record_addr;
+  assign record_read_data      = u_emit.record_read_rdata;
+  assign queue_push            = u_emit.stack_frames_push;
+  assign queue_pop             = u_emit.read_frames_pop;
+  assign queue_head_valid      = u_emit.frames_read_valid;
+  assign queue_head            = u_emit.frames_read_head;
+  assign walk_progress         = u_emit.stack_read_progress;
+
+  assign stack_top             = u_emit.u_stack.g_idstack.stack_top;
+  assign stack_header_addr     = u_emit.u_stack.g_idstack.header_addr;
+  assign stack_first_length    = u_emit.u_stack.g_idstack.first_length;
+  assign stack_hit_write       = u_emit.u_stack.g_idstack.hit_write_s1;
+  assign stack_hit_addr        = u_emit.u_stack.g_idstack.hit_addr_s1;
+  assign stack_hit_data        = u_emit.u_stack.g_idstack.hit_data_s1;
+  assign stack_header_write_s1 = u_emit.u_stack.g_idstack.header_write_s1;
+  assign stack_header_addr_s1  = u_emit.u_stack.g_idstack.header_addr_s1;
+  assign stack_header_data_s1  = u_emit.u_stack.g_idstack.header_data_s1;
+  assign stack_header_write_s2 = u_emit.u_stack.g_idstack.header_write_s2;
+  assign stack_header_addr_s2  = u_emit.u_stack.g_idstack.header_addr_s2;
+  assign stack_header_data_s2  = u_emit.u_stack.g_idstack.header_data_s2;
+  assign stack_walk_desc       = u_emit.u_stack.walk_desc;
+  assign stack_walk_clusters   = u_emit.u_stack.walk_clusters;
+  assign acc_valid_s1          = u_emit.u_stack.acc_valid_s1;
+  assign acc_valid_s2          = u_emit.u_stack.acc_valid_s2;
+  assign acc_entry_s1          = u_emit.u_stack.entry_s1;
+  assign acc_collision_s1      = u_emit.u_stack.collision_s1;
+  assign acc_end_s1            = u_emit.u_stack.end_cluster_s1;
+  assign acc_end_s2            = u_emit.u_stack.end_cluster_s2;
+  assign acc_charge_s1         = u_emit.u_stack.charge_s1;
+  assign acc_count             = u_emit.u_stack.cluster_count;
+  assign acc_collision         = u_emit.u_stack.cluster_collision;
+  assign acc_charge            = u_emit.u_stack.cluster_charge;
+  assign acc_finish_s3         = u_emit.u_stack.finish_s3;
+  assign div_valid             = u_emit.u_stack.u_div.valid_s;
+  for (genvar entry = 0; entry < 4; entry++) begin : g_side_probe
+    assign side_entries[entry] = u_emit.u_stack.u_side_fifo.entries[entry];
+  end
+  assign side_read_ptr         = u_emit.u_stack.u_side_fifo.read_ptr;
+  assign side_write_ptr        = u_emit.u_stack.u_side_fifo.write_ptr;
+  assign side_count            = u_emit.u_stack.u_side_fifo.count;
+  assign record_write_s4       = u_emit.u_stack.record_write_s4;
+  assign record_data_s4        = u_emit.u_stack.record_data_s4;
+  assign stack_summary_push    = u_emit.u_stack.summary_push_s1;
+  assign stack_summary         = u_emit.u_stack.summary_s1;
+  assign stack_records_written = u_emit.u_stack.records_written;
+
+  assign queue_items[0]        = u_emit.u_frames.head_items[0];
+  assign queue_items[1]        = u_emit.u_frames.head_items[1];
+  assign queue_count           = u_emit.u_frames.head_count;
+  assign queue_read_pending    = u_emit.u_frames.read_pending_s1;
+  assign queue_write_index     = u_emit.u_frames.write_index;
+  assign queue_read_index      = u_emit.u_frames.read_index;
+  assign queue_ram_write       = u_emit.u_frames.ram_write;
+  assign queue_ram_read        = u_emit.u_frames.ram_read;
+  assign queue_ram_addr        = u_emit.u_frames.u_ram.addr;
+  assign queue_ram_wdata       = u_emit.u_frames.u_ram.wdata;
+  assign queue_ram_rdata       = u_emit.u_frames.u_ram.rdata;
+
+  assign walker_state          = u_emit.u_read.g_walker.walker_state;
+  assign walker_frames         = u_emit.u_read.g_walker.walker_frames;
+  assign walker_cluster        = u_emit.u_read.g_walker.walker_cluster;
+  assign walker_headers        = u_emit.u_read.g_walker.walker_headers;
+  assign walker_header         = u_emit.u_read.g_walker.walker_header;
+  assign walker_addr           = u_emit.u_read.g_walker.walker_addr;
+  assign walker_next           = u_emit.u_read.g_walker.walker_next;
+  assign walker_left           = u_emit.u_read.g_walker.walker_left;
+  assign walker_second         = u_emit.u_read.g_walker.walker_second;
+  assign walker_item_pending   = u_emit.u_read.g_walker.read_item_s1;
+  assign walker_read_second    = u_emit.u_read.g_walker.read_second_s1;
+  assign walker_read_end       = u_emit.u_read.g_walker.read_end_s1;
+  assign item_push             = u_emit.u_read.item_push;
+  assign item_push_data        = u_emit.u_read.item_push_data;
+  assign item_pop              = u_emit.u_read.item_pop;
+  for (genvar entry = 0; entry < ITEM_DEPTH; entry++) begin : g_item_probe
+    assign item_entries[entry] = u_emit.u_read.u_item_fifo.entries[entry];
+  end
+  assign item_read_ptr    = u_emit.u_read.u_item_fifo.read_ptr;
+  assign item_write_ptr   = u_emit.u_read.u_item_fifo.write_ptr;
+  assign item_count       = u_emit.u_read.u_item_fifo.count;
+  assign prefetch_count   = u_emit.u_read.prefetch_count;
+  assign prefetch_pending = u_emit.u_read.prefetch_pending_s1;
+  for (genvar entry = 0; entry < RECORD_FIFO_DEPTH; entry++) begin : g_record_probe
+    assign record_entries[entry] = u_emit.u_read.u_record_fifo.entries[entry];
+  end
+  assign record_read_ptr  = u_emit.u_read.u_record_fifo.read_ptr;
+  assign record_write_ptr = u_emit.u_read.u_record_fifo.write_ptr;
+  assign record_count     = u_emit.u_read.u_record_fifo.count;
+  assign outstanding      = u_emit.u_read.outstanding;
+  assign beat_index       = u_emit.u_read.beat_index;
+  assign beat_in_record   = u_emit.u_read.beat_in_record;
+  assign issue_record     = u_emit.u_read.issue_record;
+  assign beat_valid_s1    = u_emit.u_read.read_axis_valid;
+  assign beat_data_s1     = u_emit.u_read.read_axis_data;
+  assign beat_side_s1     = u_emit.u_read.read_axis_side;
+
+  assign out_valid        = u_emit.u_axis.out_valid;
+  assign out_last         = u_emit.u_axis.out_last;
+  assign out_beat         = u_emit.u_axis.out_beat;
+  for (genvar entry = 0; entry < SKID_DEPTH; entry++) begin : g_skid_probe
+    assign skid_entries[entry] = u_emit.u_axis.u_skid_fifo.entries[entry];
+  end
+  assign skid_read_ptr  = u_emit.u_axis.u_skid_fifo.read_ptr;
+  assign skid_write_ptr = u_emit.u_axis.u_skid_fifo.write_ptr;
+  assign skid_count     = u_emit.u_axis.u_skid_fifo.count;
+
+  // payload: every word holds its own address
+  always_ff @(posedge clk) begin
+    if (emit_hitbuf_word_en) begin
+      hitbuf_emit_word_rdata <= payload_word(emit_hitbuf_word_addr);
+    end
+  end
+
+  // output counts
+  logic               beat;
+  logic [  SEQ_W-1:0] frames_out;
+  logic [INDEX_W-1:0] records_out;
+  logic               record_beat;
+  logic               frame_beat;
+
+  assign beat = m_axis_tvalid && m_axis_tready;
+  assign record_beat = m_axis_tdata[OUT_W-1-:4] == WT_CLUSTER;
+  assign frame_beat = m_axis_tdata[OUT_W-1-:4] == WT_FRAME;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_out  <= '0;
+      records_out <= '0;
+    end else if (beat) begin
+      frames_out  <= frames_out + SEQ_W'(m_axis_tlast);
+      records_out <= records_out + INDEX_W'(record_beat);
+    end
+  end
+
+  // ring room as ctl grants it, freed by the emitter's own frame_done
+  logic [ HELD_FRAMES_W-1:0] held_frames;
+  logic [  HELD_STACK_W-1:0] held_stack;
+  logic [HELD_RECORDS_W-1:0] held_records;
+  logic                      room;
+
+  assign room = held_frames < HELD_FRAMES_W'(EMIT_FRAMES)
+      && 32'(held_stack) + 2 * 32'(env_desc.hits) <= STACK_RING_DEPTH
+      && 32'(held_records) + 32'(env_desc.hits) <= RECORD_RING_DEPTH;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_frames  <= '0;
+      held_stack   <= '0;
+      held_records <= '0;
+    end else begin
+      held_frames <= held_frames + HELD_FRAMES_W'(walk_emit_frame_start)
+          - HELD_FRAMES_W'(emit_ctl_frame_done);
+      held_stack <= held_stack
+          + (walk_emit_frame_start ? HELD_STACK_W'(2 * walk_emit_frame.hits) : '0)
+          - (emit_ctl_frame_done ? HELD_STACK_W'(2 * emit_ctl_frame_hits) : '0);
+      held_records <= held_records
+          + (walk_emit_frame_start ? HELD_RECORDS_W'(walk_emit_frame.hits) : '0)
+          - (emit_ctl_frame_done ? HELD_RECORDS_W'(emit_ctl_frame_hits) : '0);
+    end
+  end
+
+  // walk side
+  logic        [      SEQ_W-1:0] frames_started;
+  logic                          frame_open;
+  frame_desc_t                   frame_desc;
+  logic        [HIT_COUNT_W-1:0] hits_sent;
+  logic        [      GAP_W-1:0] since_start;
+  logic        [      GAP_W-1:0] since_hit;
+  logic                          cluster_open;
+  logic                          first_open;
+  logic                          hit_ready;
+  logic                          frame_last_hit;
+  logic                          second_side;
+  logic        [HIT_COUNT_W-1:0] frame_clusters;
+  logic        [     RING_W-1:0] stack_allocated;
+  logic        [     RING_W-1:0] cluster_header;
+  logic        [HIT_COUNT_W-1:0] cluster_hits;
+  logic        [    INDEX_W-1:0] clusters_entered;
+  logic                          cluster_seen;
+  logic                          hit_is_a;
+  logic                          hit_is_b;
+
+  always_comb begin
+    walk_emit_frame = env_desc;
+    walk_emit_frame.frame_seq = frames_started;
+    if (env_desc.abort) begin
+      walk_emit_frame.hits = '0;
+    end
+    if (!walk_emit_frame_start) begin
+      walk_emit_frame = frame_desc;
+    end
+  end
+
+  assign walk_emit_frame_start = env_start && !frame_open && room;
+
+  always_comb begin
+    assume (env_desc.hits <= HIT_COUNT_W'(MAX_HITS));
+    assume (env_desc.payload_segments <= FRAME_SEGMENTS_W'(FRAME_SEGMENTS_MAX));
+  end
+
+  // since_start is zero in the cycle after the start, so the first hit can come three cycles
+  // after the start, in the fourth cycle of the first walk slot
+  assign hit_ready = frame_open && hits_sent < frame_desc.hits && since_start >= GAP_W'(2)
+      && since_hit >= GAP_W'(WALK_SLOT_CYCLES);
+  assign walk_emit_hit_valid = env_hit && hit_ready;
+  assign frame_last_hit = (hits_sent + 1'b1) == frame_desc.hits;
+  assign second_side = cluster_open && !first_open;
+
+  // a collision hit is a cluster of its own, and the frame's last hit closes its cluster
+  always_comb begin
+    walk_emit_hit = '0;
+    walk_emit_hit.entry = !cluster_open;
+    walk_emit_hit.collision = !cluster_open && env_collision;
+    walk_emit_hit.side = second_side ? SIDE_SECOND : SIDE_FIRST;
+    walk_emit_hit.end_first = !second_side
+        && (walk_emit_hit.collision || frame_last_hit || env_close_first);
+    walk_emit_hit.second_follows = walk_emit_hit.end_first && !walk_emit_hit.collision
+        && !frame_last_hit && env_second;
+    walk_emit_hit.end_cluster = second_side ? (frame_last_hit || env_close)
+        : (walk_emit_hit.end_first && !walk_emit_hit.second_follows);
+    walk_emit_hit.ptr.words = env_words;
+    walk_emit_hit.ptr.start = env_payload_start;
+    if (hit_is_a) begin
+      walk_emit_hit.ptr.start = payload_addr_t'(window_a);
+    end
+    if (hit_is_b) begin
+      walk_emit_hit.ptr.start = payload_addr_t'(window_b);
+    end
+  end
+
+  // every other hit stays clear of the two windows
+  payload_ptr_t env_ptr;
+
+  assign env_ptr.start = env_payload_start;
+  assign env_ptr.words = env_words;
+
+  always_comb begin
+    assume (env_words >= HIT_WORDS_W'(2) && env_words <= HIT_WORDS_W'(HIT_WORDS_MAX));
+    assume (clear_of(env_ptr, window_a) && clear_of(env_ptr, window_b));
+  end
+
+  // a frame of zero hits passes in one cycle, any other ends after its last hit
+  assign walk_emit_frame_end = walk_emit_frame_start ? (walk_emit_frame.hits == '0)
+      : (frame_open && hits_sent == frame_desc.hits && env_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_started   <= '0;
+      frame_open       <= 1'b0;
+      hits_sent        <= '0;
+      frame_clusters   <= '0;
+      since_start      <= '0;
+      since_hit        <= '1;
+      cluster_open     <= 1'b0;
+      first_open       <= 1'b0;
+      stack_allocated  <= '0;
+      cluster_header   <= '0;
+      cluster_hits     <= '0;
+      clusters_entered <= '0;
+      cluster_seen     <= 1'b0;
+    end else begin
+      if (walk_emit_frame_start) begin
+        frames_started <= frames_started + 1'b1;
+        frame_open     <= !walk_emit_frame_end;
+        hits_sent      <= '0;
+        frame_clusters <= '0;
+        since_start    <= '0;
+      end else begin
+        if (walk_emit_frame_end) begin
+          frame_open <= 1'b0;
+        end
+        if (since_start != '1) begin
+          since_start <= since_start + 1'b1;
+        end
+      end
+
+      if (walk_emit_hit_valid) begin
+        hits_sent       <= hits_sent + 1'b1;
+        frame_clusters  <= frame_clusters + HIT_COUNT_W'(walk_emit_hit.entry);
+        since_hit       <= GAP_W'(1);
+        cluster_open    <= !walk_emit_hit.end_cluster;
+        first_open      <= !walk_emit_hit.end_first && (walk_emit_hit.side == SIDE_FIRST);
+        stack_allocated <= stack_allocated + (walk_emit_hit.entry ? RING_W'(2) : RING_W'(1));
+        if (walk_emit_hit.entry) begin
+          cluster_header   <= stack_allocated;
+          cluster_hits     <= HIT_COUNT_W'(1);
+          clusters_entered <= clusters_entered + 1'b1;
+          cluster_seen     <= 1'b1;
+        end else begin
+          cluster_hits <= cluster_hits + 1'b1;
+        end
+      end else if (since_hit != '1) begin
+        since_hit <= since_hit + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_emit_frame_start) begin
+      frame_desc <= walk_emit_frame;
+    end
+  end
+
+  // watched frame F
+  logic                                f_start;
+  logic                                f_picked;
+  logic                                f_walking;
+  logic                                f_ended;
+  logic                                f_pushed;
+  logic                                f_popped;
+  logic                                f_done;
+  frame_desc_t                         f_desc;
+  logic           [   HIT_COUNT_W-1:0] f_clusters;
+  frame_summary_t                      f_summary;
+  logic           [HELD_RECORDS_W-1:0] f_hits_held;
+  logic           [         SEQ_W-1:0] frames_pushed;
+  logic           [         SEQ_W-1:0] frames_popped;
+  logic           [       INDEX_W-1:0] f_first_cluster;
+
+  assign f_start = walk_emit_frame_start && frames_started == watch_seq && !f_picked;
+
+  always_comb begin
+    f_summary                   = '0;
+    f_summary.payload_segments  = f_desc.payload_segments;
+    f_summary.hits              = f_desc.hits;
+    f_summary.clusters          = f_clusters;
+    f_summary.frame_seq         = f_desc.frame_seq;
+    f_summary.first_after_reset = f_desc.first_after_reset;
+    f_summary.dropped           = f_desc.dropped;
+    f_summary.overflow          = f_desc.overflow;
+    f_summary.abort             = f_desc.abort;
+    f_summary.format_error      = f_desc.format_error;
+    f_summary.tbin_shift        = f_desc.tbin_shift;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_picked        <= 1'b0;
+      f_walking       <= 1'b0;
+      f_ended         <= 1'b0;
+      f_pushed        <= 1'b0;
+      f_popped        <= 1'b0;
+      f_done          <= 1'b0;
+      f_clusters      <= '0;
+      f_hits_held     <= '0;
+      frames_pushed   <= '0;
+      frames_popped   <= '0;
+      f_first_cluster <= '0;
+    end else begin
+      if (f_start) begin
+        f_picked  <= 1'b1;
+        f_walking <= !walk_emit_frame_end;
+        f_ended   <= walk_emit_frame_end;
+      end else if (f_walking && walk_emit_frame_end) begin
+        f_walking <= 1'b0;
+        f_ended   <= 1'b1;
+      end
+      if (f_start) begin
+        f_clusters      <= '0;
+        f_first_cluster <= clusters_entered;
+      end else if (f_walking && walk_emit_hit_valid && walk_emit_hit.entry) begin
+        f_clusters <= f_clusters + 1'b1;
+      end
+      if (queue_push) begin
+        frames_pushed <= frames_pushed + 1'b1;
+        if (f_ended && frames_pushed == watch_seq) begin
+          f_pushed <= 1'b1;
+        end
+      end
+      if (queue_pop) begin
+        frames_popped <= frames_popped + 1'b1;
+        if (f_pushed && frames_popped == watch_seq) begin
+          f_popped <= 1'b1;
+        end
+      end
+
+      // reservations of F and the frames after it, until F is done
+      if (f_picked && !f_done && emit_ctl_frame_done && frames_out == watch_seq + 1'b1) begin
+        f_done <= 1'b1;
+      end
+      if (f_start) begin
+        f_hits_held <= HELD_RECORDS_W'(walk_emit_frame.hits);
+      end else if (f_picked && !f_done && walk_emit_frame_start) begin
+        f_hits_held <= f_hits_held + HELD_RECORDS_W'(walk_emit_frame.hits);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f_start) begin
+      f_desc <= walk_emit_frame;
+    end
+  end
+
+  // watched cluster K and its hits A and B
+  logic                   k_start;
+  logic                   k_picked;
+  logic                   k_hit;
+  logic [HIT_COUNT_W-1:0] k_hit_index;
+  logic                   k_first;
+  logic                   k_ended;
+  logic [HIT_COUNT_W-1:0] k_hits;
+  logic [HIT_COUNT_W-1:0] k_first_length;
+  logic                   k_first_known;
+  logic                   k_second_follows;
+  logic [HIT_COUNT_W-1:0] k_size;
+  logic                   k_collision;
+  logic [    INDEX_W-1:0] k_index;
+  logic                   a_seen;
+  logic                   a_last;
+  logic [HIT_WORDS_W-1:0] a_words;
+  logic                   b_seen;
+  logic                   b_last;
+  logic [HIT_WORDS_W-1:0] b_words;
+  logic                   next_seen;
+  logic [      SEQ_W-1:0] next_frame;
+  logic [HIT_COUNT_W-1:0] next_cluster;
+  logic                   next_in_f;
+
+  assign k_start = walk_emit_hit_valid && f_walking && walk_emit_hit.entry
+      && frame_clusters == HIT_COUNT_W'(watch_cluster);
+  assign k_hit = walk_emit_hit_valid && (k_start || (k_picked && !k_ended));
+  assign k_hit_index = k_start ? '0 : k_hits;
+  assign hit_is_a = k_hit && k_hit_index == HIT_COUNT_W'(watch_index_a);
+  assign hit_is_b = k_hit && k_hit_index == HIT_COUNT_W'(watch_index_b);
+
+  always_comb begin
+    if (queue_push && queue_ram_write && f_ended && frames_pushed == watch_seq) begin
+      assume (queue_ram_addr == queue_slot);
+    end
+    if (k_start) begin
+      assume (header_slot == stack_allocated);
+      assume (record_slot == clusters_entered[RECORD_RING_ADDR_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_picked         <= 1'b0;
+      k_first          <= 1'b0;
+      k_ended          <= 1'b0;
+      k_hits           <= '0;
+      k_first_length   <= '0;
+      k_first_known    <= 1'b0;
+      k_second_follows <= 1'b0;
+      k_size           <= '0;
+      k_collision      <= 1'b0;
+      k_index          <= '0;
+      a_seen           <= 1'b0;
+      a_last           <= 1'b0;
+      a_words          <= '0;
+      b_seen           <= 1'b0;
+      b_last           <= 1'b0;
+      b_words          <= '0;
+      next_seen        <= 1'b0;
+      next_frame       <= '0;
+      next_cluster     <= '0;
+      next_in_f        <= 1'b0;
+    end else begin
+      if (k_start) begin
+        k_picked         <= 1'b1;
+        k_first          <= !cluster_seen;
+        k_index          <= clusters_entered;
+        k_collision      <= walk_emit_hit.collision;
+        k_first_known    <= 1'b0;
+        k_first_length   <= '0;
+        k_second_follows <= 1'b0;
+        k_ended          <= 1'b0;
+        k_size           <= '0;
+      end
+      if (k_hit) begin
+        k_hits <= k_hit_index + 1'b1;
+        if (walk_emit_hit.end_first) begin
+          k_first_length   <= k_hit_index + 1'b1;
+          k_first_known    <= 1'b1;
+          k_second_follows <= walk_emit_hit.second_follows;
+        end
+        if (walk_emit_hit.end_cluster) begin
+          k_ended <= 1'b1;
+          k_size  <= k_hit_index + 1'b1;
+        end
+      end
+      if (hit_is_a) begin
+        a_seen  <= 1'b1;
+        a_last  <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
+        a_words <= walk_emit_hit.ptr.words;
+      end
+      if (hit_is_b) begin
+        b_seen  <= 1'b1;
+        b_last  <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
+        b_words <= walk_emit_hit.ptr.words;
+      end
+
+      // the cluster after K
+      if (k_ended && !next_seen && walk_emit_hit_valid && walk_emit_hit.entry) begin
+        next_seen    <= 1'b1;
+        next_frame   <= frames_started - 1'b1;
+        next_cluster <= frame_clusters;
+        next_in_f    <= f_walking;
+      end
+    end
+  end
+
+  // places of A and B in K's emission order: the first side backward, then the second side
+  logic [HIT_COUNT_W-1:0] place_a;
+  logic [HIT_COUNT_W-1:0] place_b;
+  logic                   a_exists;
+  logic                   b_exists;
+
+  assign place_a = (HIT_COUNT_W'(watch_index_a) < k_first_length)
+      ? k_first_length - 1'b1 - HIT_COUNT_W'(watch_index_a) : HIT_COUNT_W'(watch_index_a);
+  assign place_b = (HIT_COUNT_W'(watch_index_b) < k_first_length)
+      ? k_first_length - 1'b1 - HIT_COUNT_W'(watch_index_b) : HIT_COUNT_W'(watch_index_b);
+  assign a_exists = k_ended && HIT_COUNT_W'(watch_index_a) < k_size;
+  assign b_exists = k_ended && HIT_COUNT_W'(watch_index_b) < k_size;
+
+  // ring words watched by the harness follow their last write
+  stack_entry_t    header_word;
+  stack_entry_t    word_a;
+  stack_entry_t    word_b;
+  cluster_record_t record_word;
+  frame_summary_t  queue_word;
+  logic            header_written;
+  logic            a_written;
+  logic            b_written;
+  logic            record_written;
+  logic            queue_written;
+
+  always_ff @(posedge clk) begin
+    if (idstack_write && idstack_write_addr == header_slot) begin
+      header_word <= idstack_write_data;
+    end
+    if (idstack_write && idstack_write_addr == slot_a) begin
+      word_a <= idstack_write_data;
+    end
+    if (idstack_write && idstack_write_addr == slot_b) begin
+      word_b <= idstack_write_data;
+    end
+    if (record_write && record_write_addr == record_slot) begin
+      record_word <= record_write_data;
+    end
+    if (queue_ram_write && queue_ram_addr == queue_slot) begin
+      queue_word <= queue_ram_wdata;
+    end
+  end
+
+  // writes of the watched words since K or F appeared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_written <= 1'b0;
+      a_written      <= 1'b0;
+      b_written      <= 1'b0;
+      record_written <= 1'b0;
+      queue_written  <= 1'b0;
+    end else begin
+      if (k_start) begin
+        header_written <= 1'b0;
+        a_written      <= 1'b0;
+        b_written      <= 1'b0;
+        record_written <= 1'b0;
+      end
+      if (f_start) begin
+        queue_written <= 1'b0;
+      end
+      if (k_picked && idstack_write && idstack_write_addr == header_slot) begin
+        header_written <= 1'b1;
+      end
+      if (a_seen && idstack_write && idstack_write_addr == slot_a) begin
+        a_written <= 1'b1;
+      end
+      if (b_seen && idstack_write && idstack_write_addr == slot_b) begin
+        b_written <= 1'b1;
+      end
+      if (k_picked && record_write && record_write_addr == record_slot) begin
+        record_written <= 1'b1;
+      end
+      if (f_ended && queue_ram_write && queue_ram_addr == queue_slot) begin
+        queue_written <= 1'b1;
+      end
+    end
+  end
+
+  // expected contents of the watched words
+  stack_entry_t header_expected;
+  stack_entry_t a_expected;
+  stack_entry_t b_expected;
+
+  always_comb begin
+    header_expected                       = '0;
+    header_expected.header.second_follows = k_second_follows;
+    header_expected.header.first_length   = k_first_length;
+    a_expected                            = '0;
+    a_expected.hit.last                   = a_last;
+    a_expected.hit.ptr.start              = payload_addr_t'(window_a);
+    a_expected.hit.ptr.words              = a_words;
+    b_expected                            = '0;
+    b_expected.hit.last                   = b_last;
+    b_expected.hit.ptr.start              = payload_addr_t'(window_b);
+    b_expected.hit.ptr.words              = b_words;
+  end
+
+  // the walker, seen through the frame and cluster it reads
+  logic                   tags_k;
+  logic                   in_k;
+  logic                   header_read;
+  logic                   hit_read;
+  logic                   k_header_issue;
+  logic                   k_read_issue;
+  logic                   k_exit_issue;
+  logic                   k_header_read;
+  logic                   k_exited;
+  logic [HIT_COUNT_W-1:0] k_reads;
+  logic [    INDEX_W-1:0] cluster_ends;
+  logic [    INDEX_W-1:0] cluster_ends_next;
+
+  assign tags_k = frames_popped == watch_seq && walker_cluster == HIT_COUNT_W'(watch_cluster);
+  assign in_k = k_picked && !k_exited && tags_k;
+  assign header_read = idstack_read && walker_state == WALKER_NEXT;
+  assign hit_read = idstack_read && (walker_state == WALKER_FIRST || walker_state == WALKER_SECOND);
+  assign k_header_issue = header_read && in_k && !k_header_read;
+  assign k_read_issue = hit_read && in_k && k_header_read;
+  assign k_exit_issue = header_read && k_header_read && !k_exited;
+  assign cluster_ends_next = cluster_ends
+      + INDEX_W'(item_push && item_push_data.hit && item_push_data.cluster_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_header_read <= 1'b0;
+      k_exited      <= 1'b0;
+      k_reads       <= '0;
+      cluster_ends  <= '0;
+    end else begin
+      if (k_header_issue) begin
+        k_header_read <= 1'b1;
+      end
+      if (k_exit_issue) begin
+        k_exited <= 1'b1;
+      end
+      if (k_read_issue) begin
+        k_reads <= k_reads + 1'b1;
+      end
+      cluster_ends <= cluster_ends_next;
+    end
+  end
+
+  // the read of the last cycle, for the constraints on its data
+  logic                                     idstack_read_s1;
+  logic                                     read_header_s1;
+  logic                                     read_in_k_s1;
+  logic                                     read_k_header_s1;
+  logic            [            RING_W-1:0] read_addr_s1;
+  logic            [       HIT_COUNT_W-1:0] read_place_s1;
+  stack_entry_t                             read_watched_s1;
+  logic                                     read_watched_hit_s1;
+  logic                                     record_read_s1;
+  logic            [RECORD_RING_ADDR_W-1:0] record_addr_s1;
+  logic                                     record_read_k_s1;
+  cluster_record_t                          record_watched_s1;
+  logic                                     queue_read_s1;
+  logic            [     EMIT_FRAMES_W-1:0] queue_addr_s1;
+  frame_summary_t                           queue_watched_s1;
+  logic                                     done_s1;
+  logic            [       HIT_COUNT_W-1:0] done_hits_s1;
+  logic                                     done_before_f_s1;
+  logic            [    HELD_RECORDS_W-1:0] held_records_s1;
+  logic            [    HELD_RECORDS_W-1:0] f_records_s1;
+  logic            [           INDEX_W-1:0] unpopped_s1;
+  logic            [           INDEX_W-1:0] unpopped;
+  logic            [       HIT_COUNT_W-1:0] hits_left;
+  logic            [       HIT_COUNT_W-1:0] hits_left_s1;
+  logic                                     pop_into_f_s1;
+  logic                                     ends_before_k_s1;
+  logic            [            RING_W-1:0] pop_headers_s1;
+  logic            [            RING_W-1:0] pop_expected_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idstack_read_s1  <= 1'b0;
+      read_k_header_s1 <= 1'b0;
+      record_read_s1   <= 1'b0;
+      queue_read_s1    <= 1'b0;
+      done_s1          <= 1'b0;
+    end else begin
+      idstack_read_s1  <= idstack_read;
+      read_k_header_s1 <= k_header_issue;
+      record_read_s1   <= record_read;
+      queue_read_s1    <= queue_ram_read;
+      done_s1          <= emit_ctl_frame_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_header_s1 <= header_read;
+    read_in_k_s1 <= in_k && k_header_read;
+    read_addr_s1 <= idstack_read_addr;
+    read_place_s1 <= HIT_COUNT_W'(idstack_read_addr - header_slot - 1'b1);
+    read_watched_hit_s1 <= (idstack_read_addr == slot_a) || (idstack_read_addr == slot_b);
+    if (idstack_read_addr == header_slot) begin
+      read_watched_s1 <= header_word;
+    end else if (idstack_read_addr == slot_a) begin
+      read_watched_s1 <= word_a;
+    end else begin
+      read_watched_s1 <= word_b;
+    end
+    record_addr_s1 <= record_read_addr;
+    record_read_k_s1 <= record_read && k_picked && !f_done
+        && prefetch_count == k_index[RECORD_COUNT_W-1:0];
+    record_watched_s1 <= record_word;
+    queue_addr_s1 <= queue_ram_addr;
+    queue_watched_s1 <= queue_word;
+    done_hits_s1 <= emit_ctl_frame_hits;
+    done_before_f_s1 <= f_picked && !f_done && frames_out != watch_seq + 1'b1;
+    held_records_s1 <= held_records;
+    f_records_s1 <= f_hits_held;
+    unpopped_s1 <= unpopped;
+    hits_left_s1 <= hits_left;
+    pop_into_f_s1 <= queue_pop && frames_popped + 1'b1 == watch_seq && !f_popped;
+    ends_before_k_s1 <= !(k_picked && !k_header_read)
+        || INDEX_W'(k_index - cluster_ends) <= INDEX_W'(EMIT_FRAMES);
+    pop_headers_s1 <= walker_headers;
+    pop_expected_s1 <= RING_W'(f_picked ? f_first_cluster : clusters_entered);
+  end
+
+  // RAM words that the harness watches read back as last written
+  always_comb begin
+    if (rst_n) begin
+      if (idstack_read_s1 && (read_addr_s1 == header_slot || read_addr_s1 == slot_a
+          || read_addr_s1 == slot_b)) begin
+        assume (idstack_read_data == read_watched_s1);
+      end
+      if (record_read_s1 && record_addr_s1 == record_slot) begin
+        assume (record_read_data == record_watched_s1);
+      end
+      if (queue_read_s1 && queue_addr_s1 == queue_slot) begin
+        assume (queue_ram_rdata == queue_watched_s1);
+      end
+    end
+  end
+
+  // Constraints on the other words. Each is what a check below proves for the watched entry,
+  // which the solver may place on any hit, cluster or frame, so together they hold for every
+  // entry. All but the rule on frame summaries constrain an event of the previous cycle, after
+  // the check on that event has passed.
+  always_comb begin
+    if (rst_n) begin
+      // the walker enters F with the headers of all earlier frames read
+      if (pop_into_f_s1) begin
+        assume (pop_headers_s1 == pop_expected_s1);
+      end
+
+      // before K is read, no record beyond those of the clusters before K is asked for
+      assume (ends_before_k_s1);
+
+      // K is entered at its header, with the records of all earlier clusters asked for
+      if (read_k_header_s1 && !k_first) begin
+        assume (read_addr_s1 == header_slot && cluster_ends == k_index);
+      end
+
+      // hits of other clusters carry no watched payload word
+      if (idstack_read_s1 && !read_header_s1 && !read_in_k_s1) begin
+        assume (clear_of(idstack_read_data.hit.ptr, window_a) &&
+                clear_of(idstack_read_data.hit.ptr, window_b));
+      end
+
+      // K's other hits carry their own last flag and no watched payload word
+      if (idstack_read_s1 && !read_header_s1 && read_in_k_s1 && !read_watched_hit_s1) begin
+        assume (clear_of(
+            idstack_read_data.hit.ptr, window_a
+        ) && clear_of(
+            idstack_read_data.hit.ptr, window_b
+        ));
+        assume (idstack_read_data.hit.last
+                == (k_ended && read_place_s1 + 1'b1 == k_size && read_place_s1 >= k_first_length));
+      end
+
+      // every cluster record carries its type and a zero charge
+      if (record_read_s1 && !record_read_k_s1) begin
+        assume (record_read_data.word_type == WT_CLUSTER && record_read_data.charge == '0);
+      end
+
+      // Frames between F and the cluster after K have no clusters, and frames before F have
+      // none when K is the first cluster since reset. These hold in the cycle the walker uses
+      // them, which is safe because the check on a frame's own summary needs no constraint
+      // on that frame.
+      if (queue_head_valid && k_ended && f_popped && !k_exited
+          && (!next_seen || frames_popped != next_frame)) begin
+        assume (queue_head.clusters == '0);
+      end
+      if (queue_head_valid && next_seen && !next_in_f && f_popped && !k_exited
+          && frames_popped == next_frame) begin
+        assume (queue_head.clusters != '0);
+      end
+      if (queue_head_valid && k_picked && k_first && !f_popped && frames_popped != watch_seq) begin
+        assume (queue_head.clusters == '0);
+      end
+
+      // a frame done frees no more than the frames held less the clusters whose records are
+      // still queued and the hits still to come, and one before F no more than the frames
+      // before F hold
+      if (done_s1) begin
+        assume (32'(done_hits_s1) + (done_before_f_s1 ? 32'(f_records_s1) : 0)
+                <= 32'(held_records_s1)
+                && 32'(done_hits_s1) + 32'(unpopped_s1) + 32'(hits_left_s1)
+                <= 32'(held_records_s1));
+      end
+    end
+  end
+
+  // walker checks
+  logic [RING_W-1:0] k_read_expected;
+
+  assign k_read_expected = (k_reads < k_first_length)
+      ? header_slot + RING_W'(k_first_length - k_reads)
+      : header_slot + RING_W'(k_reads) + 1'b1;
+
+  always_comb begin
+    if (rst_n) begin
+      // the first cluster since reset is entered at its header without help
+      if (k_header_issue && k_first) begin
+        k_first_entry : assert (idstack_read_addr == header_slot && cluster_ends_next == k_index);
+      end
+      if (k_header_issue) begin
+        k_header_word : assert (k_first_known && header_written && header_word == header_expected);
+      end
+
+      // K's hits are read once each, the first side backward, then the second side
+      if (k_read_issue) begin
+        k_read_place : assert (idstack_read_addr == k_read_expected && k_reads < k_hits);
+      end
+      if (k_read_issue && idstack_read_addr == slot_a) begin
+        k_read_a : assert (a_written && word_a == a_expected);
+      end
+      if (k_read_issue && idstack_read_addr == slot_b) begin
+        k_read_b : assert (b_written && word_b == b_expected);
+      end
+      if (k_header_read && !k_exited && queue_pop) begin
+        k_no_pop : assert (k_ended && k_reads == k_size);
+      end
+
+      // the next header read is the next cluster's, with K's record asked for
+      if (k_exit_issue) begin
+        k_exit :
+        assert (k_ended && k_reads == k_size && next_seen
+                && idstack_read_addr == header_slot + RING_W'(k_size) + 1'b1
+                && frames_popped == next_frame && walker_cluster == next_cluster
+                && cluster_ends_next == k_index + 1'b1);
+      end
+
+      // the walker leaves F with all its headers read
+      if (queue_pop && f_pushed && !f_popped && frames_popped == watch_seq) begin
+        f_exit : assert (walker_headers == RING_W'(f_first_cluster + INDEX_W'(f_clusters)));
+      end
+
+      // F's summary reaches the walker intact
+      if (queue_head_valid && f_ended && !f_popped && walker_frames == watch_seq[TAG_W-1:0]) begin
+        f_head : assert (queue_head == f_summary);
+      end
+
+      // every cluster record is written with its type and a zero charge
+      if (record_read && k_picked && !f_done && prefetch_count == k_index[RECORD_COUNT_W-1:0]) begin
+        k_record_word :
+        assert (record_written && record_word.word_type == WT_CLUSTER && record_word.charge == '0);
+      end
+
+      // F's frame_done carries F's hit and segment counts
+      if (emit_ctl_frame_done && f_picked && !f_done && frames_out == watch_seq + 1'b1) begin
+        f_done_hits :
+        assert (emit_ctl_frame_hits == f_desc.hits
+                && emit_ctl_frame_segments == f_desc.payload_segments);
+      end
+    end
+  end
+
+  // output checks
+  logic [HIT_WORDS_W-1:0] beat_word_a;
+  logic [HIT_WORDS_W-1:0] beat_word_b;
+  logic [HIT_WORDS_W-1:0] a_out;
+  logic [HIT_WORDS_W-1:0] b_out;
+  logic                   a_done;
+  logic                   b_done;
+  logic                   k_record_out;
+  logic                   record_next;
+  logic                   record_second;
+  logic                   f_record_out;
+  logic                   f_last_next;
+  logic                   f_closed;
+  logic                   k_sent_next;
+
+  assign beat_word_a = window_word(m_axis_tdata, window_a);
+  assign beat_word_b = window_word(m_axis_tdata, window_b);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_out         <= '0;
+      b_out         <= '0;
+      a_done        <= 1'b0;
+      b_done        <= 1'b0;
+      k_record_out  <= 1'b0;
+      record_next   <= 1'b0;
+      record_second <= 1'b0;
+      f_record_out  <= 1'b0;
+      f_last_next   <= 1'b0;
+      f_closed      <= 1'b0;
+      k_sent_next   <= 1'b0;
+    end else if (!beat) begin
+      k_sent_next <= 1'b0;
+    end else begin
+      k_sent_next   <= record_second;
+      record_next   <= 1'b0;
+      record_second <= 1'b0;
+      f_last_next   <= 1'b0;
+      if (beat_word_a != HIT_WORDS_W'(WINDOW_WORDS)) begin
+        a_out <= a_out + 1'b1;
+        if (a_out + 1'b1 == a_words) begin
+          a_done      <= 1'b1;
+          record_next <= k_ended && place_a + 1'b1 == k_size;
+        end
+      end
+      if (beat_word_b != HIT_WORDS_W'(WINDOW_WORDS)) begin
+        b_out <= b_out + 1'b1;
+        if (b_out + 1'b1 == b_words) begin
+          b_done      <= 1'b1;
+          record_next <= k_ended && place_b + 1'b1 == k_size;
+        end
+      end
+      if (k_picked && !k_record_out && record_beat && records_out == k_index) begin
+        k_record_out  <= 1'b1;
+        record_second <= 1'b1;
+      end
+      if (f_picked && !f_record_out && frame_beat && frames_out == watch_seq) begin
+        f_record_out <= 1'b1;
+        f_last_next  <= 1'b1;
+      end
+      if (f_last_next) begin
+        f_closed <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && beat) begin
+      // each word of A leaves once, in order, inside K and F
+      if (beat_word_a != HIT_WORDS_W'(WINDOW_WORDS)) begin
+        a_once :
+        assert (a_seen && !a_done && beat_word_a == a_out && frames_out == watch_seq
+                && records_out == k_index && !m_axis_tlast);
+      end
+      if (a_out != '0 && !a_done) begin
+        a_whole : assert (beat_word_a == a_out);
+      end
+      if (beat_word_b != HIT_WORDS_W'(WINDOW_WORDS)) begin
+        b_once :
+        assert (b_seen && !b_done && beat_word_b == b_out && frames_out == watch_seq
+                && records_out == k_index && !m_axis_tlast);
+      end
+      if (b_out != '0 && !b_done) begin
+        b_whole : assert (beat_word_b == b_out);
+      end
+
+      // A and B in K's emission order
+      if (beat_word_a == '0) begin
+        a_order : assert (b_done == (b_seen && place_b < place_a));
+      end
+      if (beat_word_b == '0) begin
+        b_order : assert (a_done == (a_seen && place_a < place_b));
+      end
+
+      // K's record follows its last hit
+      if (record_next) begin
+        record_after_hit : assert (record_beat && records_out == k_index);
+      end
+      if (k_picked && !k_record_out && record_beat && records_out == k_index) begin
+        k_record :
+        assert (k_ended && (!a_exists || a_done) && (!b_exists || b_done) && !m_axis_tlast
+                && frames_out == watch_seq);
+      end
+      if (record_second) begin
+        k_record_second : assert (!record_beat && !frame_beat && !m_axis_tlast);
+      end
+
+      // F's frame record follows K's record, in frame order
+      if (f_picked && !f_record_out && frame_beat && frames_out == watch_seq) begin
+        f_record :
+        assert (m_axis_tdata[47:32] == watch_seq && (!k_picked || k_record_out) && !m_axis_tlast);
+      end
+      if (f_last_next) begin
+        f_record_last : assert (m_axis_tlast);
+      end
+      if (f_picked && !f_closed && m_axis_tlast && frames_out == watch_seq) begin
+        f_closes : assert (f_record_out && f_last_next);
+      end
+    end
+  end
+
+  // ctl counts K once its record has left, with K's COLLISION
+  always_comb begin
+    if (rst_n && k_sent_next) begin
+      k_cluster_sent : assert (emit_ctl_cluster_sent && emit_ctl_cluster_collision == k_collision);
+    end
+  end
+
+  // payload reads stay inside the payload ring
+  always_comb begin
+    if (rst_n && emit_hitbuf_word_en) begin
+      payload_read_segment : assert (emit_hitbuf_word_addr.segment < SEGMENT_W'(PAYLOAD_SEGMENTS));
+    end
+  end
+
+  // proof bookkeeping
+  localparam int unsigned HISTORY = 16;
+
+  logic [    HISTORY-1:0] hit_history;
+  logic [    HISTORY-1:0] end_history;
+  logic [    INDEX_W-1:0] clusters_ended;
+  logic [     RING_W-1:0] firsts_ended;
+  logic [HIT_COUNT_W-1:0] open_first_length;
+  logic                   open_collision;
+  logic [    INDEX_W-1:0] items_pushed;
+  logic [    INDEX_W-1:0] items_popped;
+  logic [    INDEX_W-1:0] k_first_item;
+  logic [HIT_COUNT_W-1:0] k_items;
+  logic [    INDEX_W-1:0] records_issued;
+  logic [HIT_WORDS_W-1:0] a_issued;
+  logic [HIT_WORDS_W-1:0] b_issued;
+  logic [            3:0] last_type;
+  logic [ HELD_STACK_W:0] f_entries;
+  logic [ HELD_STACK_W:0] k_offset;
+  logic                   acc_entry_seen;
+  logic                   k_item_push;
+  logic                   k_items_done;
+  logic [HIT_WORDS_W-1:0] read_word_a;
+  logic [HIT_WORDS_W-1:0] read_word_b;
+
+  assign k_item_push = item_push && walker_item_pending && idstack_read_s1 && read_in_k_s1;
+  assign read_word_a = window_word(payload_word(emit_hitbuf_word_addr), window_a);
+  assign read_word_b = window_word(payload_word(emit_hitbuf_word_addr), window_b);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_history       <= '0;
+      end_history       <= '0;
+      clusters_ended    <= '0;
+      firsts_ended      <= '0;
+      open_first_length <= '0;
+      open_collision    <= 1'b0;
+      items_pushed      <= '0;
+      items_popped      <= '0;
+      k_first_item      <= '0;
+      k_items           <= '0;
+      records_issued    <= '0;
+      a_issued          <= '0;
+      b_issued          <= '0;
+      last_type         <= '0;
+      f_entries         <= '0;
+      k_offset          <= '0;
+      acc_entry_seen    <= 1'b0;
+    end else begin
+      hit_history <= {hit_history[HISTORY-2:0], walk_emit_hit_valid};
+      end_history <= {end_history[HISTORY-2:0], walk_emit_hit_valid && walk_emit_hit.end_cluster};
+      if (walk_emit_hit_valid && walk_emit_hit.end_cluster) begin
+        clusters_ended <= clusters_ended + 1'b1;
+      end
+      if (walk_emit_hit_valid && walk_emit_hit.end_first) begin
+        firsts_ended <= firsts_ended + 1'b1;
+      end
+      if (walk_emit_hit_valid && walk_emit_hit.entry) begin
+        open_first_length <= HIT_COUNT_W'(1);
+        open_collision    <= walk_emit_hit.collision;
+      end else if (walk_emit_hit_valid && walk_emit_hit.side == SIDE_FIRST) begin
+        open_first_length <= open_first_length + 1'b1;
+      end
+      if (item_push) begin
+        items_pushed <= items_pushed + 1'b1;
+      end
+      if (item_pop) begin
+        items_popped <= items_popped + 1'b1;
+      end
+      if (k_item_push) begin
+        k_items <= k_items + 1'b1;
+        if (k_items == '0) begin
+          k_first_item <= items_pushed;
+        end
+      end
+      if (issue_record && beat_index == '0) begin
+        records_issued <= records_issued + 1'b1;
+      end
+      if (emit_hitbuf_word_en && read_word_a != HIT_WORDS_W'(WINDOW_WORDS)) begin
+        a_issued <= a_issued + 1'b1;
+      end
+      if (emit_hitbuf_word_en && read_word_b != HIT_WORDS_W'(WINDOW_WORDS)) begin
+        b_issued <= b_issued + 1'b1;
+      end
+      if (beat) begin
+        last_type <= m_axis_tdata[OUT_W-1-:4];
+      end
+      if (f_start) begin
+        f_entries <= '0;
+      end else if (f_picked && !f_done && walk_emit_hit_valid) begin
+        f_entries <= f_entries + (walk_emit_hit.entry ? 2'd2 : 2'd1);
+      end
+      if (k_start) begin
+        k_offset <= f_entries;
+      end
+      if (acc_valid_s1 && acc_entry_s1) begin
+        acc_entry_seen <= 1'b1;
+      end
+    end
+  end
+
+  // beats between issue and the port, oldest first
+  logic [FLIGHT-1:0]                       flight_valid;
+  logic [FLIGHT-1:0][           OUT_W-1:0] flight_data;
+  logic [FLIGHT-1:0]                       flight_frame_last;
+  logic [FLIGHT-1:0]                       flight_cluster_last;
+  logic [FLIGHT-1:0][     HIT_COUNT_W-1:0] flight_hits;
+  logic [FLIGHT-1:0]                       flight_collision;
+  logic [FLIGHT-1:0][FRAME_SEGMENTS_W-1:0] flight_segments;
+  logic [FLIGHT-1:0][                 2:0] flight_a_before;
+  logic [FLIGHT-1:0][                 2:0] flight_b_before;
+  logic [FLIGHT-1:0][                 2:0] flight_records_before;
+  logic [FLIGHT-1:0][                 2:0] flight_lasts_before;
+  logic [FLIGHT-1:0][     HIT_WORDS_W-1:0] flight_word_a;
+  logic [FLIGHT-1:0][     HIT_WORDS_W-1:0] flight_word_b;
+  logic [       2:0]                       flight_beats;
+  logic [       2:0]                       flight_a;
+  logic [       2:0]                       flight_b;
+  logic [       2:0]                       flight_records;
+  logic [       2:0]                       flight_lasts;
+
+  always_comb begin
+    int unsigned position;
+    axis_beat_t  skid_beat;
+    flight_valid        = '0;
+    flight_data         = '0;
+    flight_frame_last   = '0;
+    flight_cluster_last = '0;
+    flight_hits         = '0;
+    flight_collision    = '0;
+    flight_segments     = '0;
+    position            = 0;
+    if (out_valid) begin
+      flight_valid[0]        = 1'b1;
+      flight_data[0]         = out_beat.data;
+      flight_frame_last[0]   = out_beat.side.frame_last;
+      flight_cluster_last[0] = out_beat.side.cluster_last;
+      flight_hits[0]         = out_beat.side.hits;
+      flight_collision[0]    = out_beat.side.collision;
+      flight_segments[0]     = out_beat.side.payload_segments;
+      position               = 1;
+    end
+    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
+      skid_beat = skid_entries[(32'(skid_read_ptr)+entry)%SKID_DEPTH];
+      if (32'(entry) < 32'(skid_count)) begin
+        flight_valid[position]        = 1'b1;
+        flight_data[position]         = skid_beat.data;
+        flight_frame_last[position]   = skid_beat.side.frame_last;
+        flight_cluster_last[position] = skid_beat.side.cluster_last;
+        flight_hits[position]         = skid_beat.side.hits;
+        flight_collision[position]    = skid_beat.side.collision;
+        flight_segments[position]     = skid_beat.side.payload_segments;
+        position++;
+      end
+    end
+    if (beat_valid_s1) begin
+      flight_valid[position]        = 1'b1;
+      flight_data[position]         = beat_data_s1;
+      flight_frame_last[position]   = beat_side_s1.frame_last;
+      flight_cluster_last[position] = beat_side_s1.cluster_last;
+      flight_hits[position]         = beat_side_s1.hits;
+      flight_collision[position]    = beat_side_s1.collision;
+      flight_segments[position]     = beat_side_s1.payload_segments;
+      position++;
+    end
+    flight_beats   = 3'(position);
+    flight_a       = '0;
+    flight_b       = '0;
+    flight_records = '0;
+    flight_lasts   = '0;
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      flight_word_a[slot]         = window_word(flight_data[slot], window_a);
+      flight_word_b[slot]         = window_word(flight_data[slot], window_b);
+      flight_a_before[slot]       = flight_a;
+      flight_b_before[slot]       = flight_b;
+      flight_records_before[slot] = flight_records;
+      flight_lasts_before[slot]   = flight_lasts;
+      if (flight_valid[slot]) begin
+        flight_a       = flight_a + 3'(flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS));
+        flight_b       = flight_b + 3'(flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS));
+        flight_records = flight_records + 3'(flight_data[slot][OUT_W-1-:4] == WT_CLUSTER);
+        flight_lasts   = flight_lasts + 3'(flight_frame_last[slot]);
+      end
+    end
+  end
+
+  // items in the emitter's queue, oldest first
+  read_item_t [ITEM_DEPTH-1:0]              queued;
+  logic       [ITEM_DEPTH-1:0]              queued_valid;
+  logic       [ITEM_DEPTH-1:0]              queued_k;
+  logic       [ITEM_DEPTH-1:0][INDEX_W-1:0] queued_place;
+  logic       [ITEM_DEPTH-1:0][  SEQ_W-1:0] queued_frame;
+  logic       [ITEM_DEPTH-1:0][INDEX_W-1:0] queued_record;
+  logic       [           2:0]              queued_frames;
+  logic       [           2:0]              queued_ends;
+  logic                                     head_record_issued;
+
+  assign head_record_issued = beat_in_record && beat_index == HIT_WORDS_W'(1);
+
+  always_comb begin
+    logic [  SEQ_W-1:0] frame;
+    logic [INDEX_W-1:0] record;
+    frame = frames_out + SEQ_W'(flight_lasts);
+    record = records_issued - INDEX_W'(head_record_issued);
+    queued_frames = '0;
+    queued_ends = '0;
+    for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
+      queued[entry] = item_entries[(32'(item_read_ptr)+entry)%ITEM_DEPTH];
+      queued_valid[entry] = 32'(entry) < 32'(item_count);
+      queued_place[entry] = items_popped + INDEX_W'(entry) - k_first_item;
+      queued_k[entry] = queued_valid[entry] && k_items != '0 && !k_items_done
+          && queued_place[entry] < INDEX_W'(k_items);
+      queued_frame[entry] = frame;
+      queued_record[entry] = record;
+      if (queued_valid[entry] && queued[entry].frame_end) begin
+        frame = frame + 1'b1;
+        queued_frames = queued_frames + 1'b1;
+      end
+      if (queued_valid[entry] && queued[entry].hit && queued[entry].cluster_end) begin
+        record = record + 1'b1;
+        queued_ends = queued_ends + 1'b1;
+      end
+    end
+  end
+
+  // K's last item leaves the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_items_done <= 1'b0;
+    end else if (item_pop && queued_k[0] && k_ended
+                 && queued_place[0] + 1'b1 == INDEX_W'(k_size)) begin
+      k_items_done <= 1'b1;
+    end
+  end
+
+  // where A and B are among K's items
+  logic [    INDEX_W-1:0] k_popped;
+  logic [HIT_WORDS_W-1:0] a_issued_expected;
+  logic [HIT_WORDS_W-1:0] b_issued_expected;
+  logic                   head_is_a;
+  logic                   head_is_b;
+
+  // items before K's first one may still be queued, so the count starts at zero
+  assign k_popped = (INDEX_W'(items_popped - k_first_item) <= INDEX_W'(MAX_HITS))
+      ? items_popped - k_first_item : '0;
+  assign head_is_a = queued_k[0] && queued_place[0] == INDEX_W'(place_a);
+  assign head_is_b = queued_k[0] && queued_place[0] == INDEX_W'(place_b);
+
+  always_comb begin
+    a_issued_expected = '0;
+    if (k_items_done && a_exists || k_items != '0 && k_popped > INDEX_W'(place_a)
+        && INDEX_W'(k_items) > INDEX_W'(place_a)) begin
+      a_issued_expected = a_words;
+    end else if (head_is_a) begin
+      a_issued_expected = beat_in_record ? a_words : beat_index;
+    end
+    b_issued_expected = '0;
+    if (k_items_done && b_exists || k_items != '0 && k_popped > INDEX_W'(place_b)
+        && INDEX_W'(k_items) > INDEX_W'(place_b)) begin
+      b_issued_expected = b_words;
+    end else if (head_is_b) begin
+      b_issued_expected = beat_in_record ? b_words : beat_index;
+    end
+  end
+
+  payload_ptr_t a_ptr;
+  payload_ptr_t b_ptr;
+
+  assign a_ptr = a_expected.hit.ptr;
+  assign b_ptr = b_expected.hit.ptr;
+
+  // expected records, in the record path
+  logic [RECORD_COUNT_W-1:0] records_popped;
+  logic [RECORD_COUNT_W-1:0] side_first_record;
+  logic [               2:0] ends_in_pipe;
+
+  assign unpopped = clusters_entered - (records_issued - INDEX_W'(head_record_issued));
+  assign hits_left = frame_open ? frame_desc.hits - hits_sent : '0;
+  assign records_popped = prefetch_count - RECORD_COUNT_W'(record_count)
+      - RECORD_COUNT_W'(prefetch_pending);
+  assign side_first_record = stack_records_written + RECORD_COUNT_W'(record_write_s4);
+  assign ends_in_pipe = 3'($countones(end_history[13:0]));
+
+  function automatic logic record_fits(input cluster_record_t record);
+    return record.word_type == WT_CLUSTER && record.charge == '0;
+  endfunction
+
+  function automatic logic record_is_k(input cluster_record_t record,
+                                       input logic [HIT_COUNT_W-1:0] size, input logic collision);
+    return record_fits(record) && record.hit_count == 11'(size) && record.collision == collision;
+  endfunction
+
+  // last beat issued, in flight or already out
+  logic [               3:0] issued_type;
+  logic                      k_open;
+  logic                      k_reading;
+  logic                      k_read_all;
+  logic [RECORD_COUNT_W-1:0] k_record_ahead;
+  logic [RECORD_COUNT_W-1:0] k_record_behind;
+  logic [    HELD_STACK_W:0] k_allocated;
+  logic [         SEQ_W-1:0] f_queue_place;
+  logic [         SEQ_W-1:0] f_body_place;
+  logic [   EMIT_FRAMES_W:0] queue_body;
+
+  always_comb begin
+    issued_type = last_type;
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      if (flight_valid[slot]) begin
+        issued_type = flight_data[slot][OUT_W-1-:4];
+      end
+    end
+  end
+
+  assign k_open = k_picked && !next_seen;
+
+  // K's record word 0 has been issued
+  logic k_record_issued;
+
+  assign k_record_issued = k_items_done || queued_k[0] && k_ended
+      && queued_place[0] + 1'b1 == INDEX_W'(k_size) && head_record_issued;
+
+  // a header read and the cluster end item that closes it
+  logic walker_in_cluster;
+
+  assign walker_in_cluster = walker_state == WALKER_HEADER || walker_state == WALKER_FIRST
+      || walker_state == WALKER_SECOND || walker_state == WALKER_SECOND_WAIT
+      || walker_state == WALKER_NEXT && walker_item_pending;
+  assign k_reading = k_header_read && !k_exited
+      && (!(k_ended && k_reads == k_size) || walker_state == WALKER_SECOND_WAIT);
+  assign k_read_all = k_header_read && k_ended && k_reads == k_size && !k_exited
+      && walker_state != WALKER_SECOND_WAIT;
+  assign k_record_ahead = stack_records_written - k_index[RECORD_COUNT_W-1:0];
+  assign k_record_behind = prefetch_count - k_index[RECORD_COUNT_W-1:0];
+  assign k_allocated = f_entries - k_offset;
+  assign f_queue_place = watch_seq - frames_popped;
+  assign queue_body = queue_write_index - queue_read_index;
+  assign f_body_place = f_queue_place - SEQ_W'(queue_count) - SEQ_W'(queue_read_pending);
+
+  always_comb begin
+    if (rst_n) begin
+      // walk side and room
+      if (frame_open) begin
+        inv_frame :
+        assert (frame_clusters <= hits_sent && hits_sent <= frame_desc.hits
+                && (frame_clusters == '0) == (hits_sent == '0)
+                && frame_desc.hits <= HIT_COUNT_W'(MAX_HITS)
+                && (!frame_desc.abort || frame_desc.hits == '0));
+      end
+      if (!frame_open || hits_sent == '0 || hits_sent == frame_desc.hits) begin
+        inv_cluster_closed : assert (!cluster_open);
+      end
+      if (cluster_open) begin
+        inv_cluster_open :
+        assert (frame_clusters != '0 && cluster_hits != '0 && !open_collision
+                && open_first_length <= cluster_hits && cluster_hits <= hits_sent);
+      end
+      if (first_open) begin
+        inv_first_open : assert (cluster_open && open_first_length == cluster_hits);
+      end
+      if (cluster_seen) begin
+        inv_cluster_hits :
+        assert (cluster_hits != '0 && cluster_hits <= HIT_COUNT_W'(MAX_HITS)
+                && open_first_length != '0 && open_first_length <= cluster_hits
+                && (!open_collision || cluster_hits == 1));
+      end
+      inv_held :
+      assert (held_frames == HELD_FRAMES_W'(frames_started - frames_out)
+              + HELD_FRAMES_W'(emit_ctl_frame_done) && held_frames <= HELD_FRAMES_W'(EMIT_FRAMES)
+              && 32'(held_stack) == 2 * 32'(held_records)
+              && 32'(held_records) <= RECORD_RING_DEPTH);
+      inv_clusters :
+      assert (clusters_entered - clusters_ended == INDEX_W'(cluster_open)
+              && 32'(unpopped) + 32'(hits_left) <= 32'(held_records)
+              && RECORD_COUNT_W'(stack_records_written - records_popped)
+              <= RECORD_COUNT_W'(unpopped)
+              && RECORD_COUNT_W'(prefetch_count - records_popped) <= RECORD_COUNT_W'(2)
+              && RECORD_COUNT_W'(prefetch_count - records_popped)
+              <= RECORD_COUNT_W'(stack_records_written - records_popped)
+              && RING_W'(clusters_entered) - firsts_ended == RING_W'(first_open)
+              && RING_W'(walker_headers - RING_W'(cluster_ends)) == RING_W'(walker_in_cluster)
+              && 32'(unpopped)
+              == 32'(RING_W'(RING_W'(clusters_entered) - walk_progress.headers_written))
+              + 32'(RING_W'(walk_progress.headers_written - walker_headers))
+              + 32'(walker_in_cluster) + 32'(queued_ends));
+      if (!cluster_seen) begin
+        inv_unseen :
+        assert (clusters_entered == '0 && clusters_ended == '0 && stack_allocated == '0
+                && firsts_ended == '0 && !cluster_open && hit_history == '0 && !k_picked
+                && walker_headers == '0 && walker_header == '0 && cluster_ends == '0
+                && records_issued == '0 && prefetch_count == '0 && stack_records_written == '0
+                && !acc_entry_seen && items_pushed == INDEX_W'(frames_popped)
+                && (walker_state == WALKER_IDLE || walker_state == WALKER_NEXT)
+                && walker_cluster == '0);
+      end
+
+      // stack
+      inv_stack_top : assert (stack_top == stack_allocated);
+      inv_stack_frames :
+      assert (walk_progress.frames_started == TAG_W'(frames_started)
+              && walk_progress.frames_ended == TAG_W'(frames_started - SEQ_W'(frame_open)));
+      if (cluster_seen) begin
+        inv_stack_header : assert (stack_header_addr == cluster_header);
+        inv_stack_first : assert (stack_first_length == open_first_length);
+      end
+      inv_stack_hit : assert (stack_hit_write == hit_history[0]);
+      if (stack_hit_write) begin
+        inv_stack_hit_addr :
+        assert (stack_hit_addr + 1'b1 == stack_top
+                && walk_progress.stack_end
+                == stack_hit_addr - RING_W'(cluster_hits == HIT_COUNT_W'(1)));
+      end else begin
+        inv_stack_end : assert (walk_progress.stack_end == stack_top);
+      end
+      if (stack_header_write_s1) begin
+        inv_header_s1 :
+        assert (hit_history[0] && stack_header_addr_s1 == cluster_header
+                && stack_header_data_s1.header.first_length == open_first_length
+                && stack_header_data_s1.header.reserved == '0);
+      end
+      if (stack_header_write_s2) begin
+        inv_header_s2 :
+        assert (hit_history[1] && !stack_header_write_s1 && stack_header_addr_s2 == cluster_header
+                && stack_header_data_s2.header.first_length == open_first_length
+                && stack_header_data_s2.header.reserved == '0);
+      end
+      inv_headers :
+      assert (walk_progress.headers_written == firsts_ended - RING_W'(stack_header_write_s1)
+              - RING_W'(stack_header_write_s2));
+      if (frame_open) begin
+        inv_walk_desc :
+        assert (stack_walk_desc == frame_desc && stack_walk_clusters == frame_clusters
+                && frame_desc.frame_seq == frames_started - 1'b1);
+      end
+      if (stack_summary_push) begin
+        inv_summary :
+        assert (stack_summary.frame_seq == frames_pushed
+                && frames_pushed == frames_started - SEQ_W'(frame_open) - 1'b1);
+      end else begin
+        inv_pushed : assert (frames_pushed == frames_started - SEQ_W'(frame_open));
+      end
+
+      // accumulation and record writes
+      for (int age = 0; age < HISTORY; age++) begin
+        for (int later = age + 1; later < HISTORY && later < age + WALK_SLOT_CYCLES; later++) begin
+          if (hit_history[age]) begin
+            assert (!hit_history[later]);
+          end
+        end
+      end
+      for (int age = 0; age < 6; age++) begin
+        if (hit_history[age] && (hit_history[5:0] & 6'((1 << age) - 1)) == '0) begin
+          assert (since_hit == GAP_W'(age + 1));
+        end
+      end
+      if (hit_history[5:0] == '0) begin
+        inv_since_none : assert (since_hit == '1);
+      end
+      for (int age = 0; age < HISTORY; age++) begin
+        if (hit_history[age] && (hit_history & HISTORY'((1 << age) - 1)) == '0) begin
+          assert (cluster_open == !end_history[age]);
+        end
+      end
+      inv_end_history :
+      assert ((end_history & ~hit_history) == '0 && (end_history[4:0] == '0 || !cluster_open));
+      inv_acc_valid :
+      assert (acc_valid_s1 == hit_history[0] && acc_valid_s2 == hit_history[1]
+              && (!acc_valid_s1 || acc_end_s1 == end_history[0])
+              && (!acc_valid_s2 || acc_end_s2 == end_history[1])
+              && acc_finish_s3 == end_history[2] && div_valid == end_history[12:3]
+              && record_write_s4 == end_history[13]);
+      inv_side :
+      assert (32'(side_count) == $countones(
+          div_valid
+      ) && side_write_ptr == 2'(side_read_ptr + side_count));
+      inv_records_written :
+      assert (stack_records_written == RECORD_COUNT_W'(clusters_ended - INDEX_W'(ends_in_pipe)));
+      if (acc_valid_s1) begin
+        inv_acc_s1 :
+        assert (acc_charge_s1 == '0 && (acc_entry_s1 || acc_entry_seen)
+                && acc_entry_s1 == (cluster_hits == HIT_COUNT_W'(1))
+                && (!acc_entry_s1 || acc_collision_s1 == open_collision)
+                && (acc_entry_s1 || acc_count + 1'b1 == cluster_hits
+                && acc_collision == open_collision && !acc_collision_s1));
+      end
+      if (acc_entry_seen) begin
+        inv_acc_charge : assert (acc_charge == '0 && cluster_seen);
+      end else if (cluster_seen) begin
+        inv_acc_first : assert (hit_history[0] && acc_entry_s1);
+      end
+      if (acc_entry_seen && !hit_history[0]) begin
+        inv_acc_count : assert (acc_count == cluster_hits && acc_collision == open_collision);
+      end
+      if (hit_history[1] || end_history[13:2] != '0) begin
+        inv_acc_seen : assert (acc_entry_seen);
+      end
+      if (record_write_s4) begin
+        inv_record_s4 : assert (record_fits(record_data_s4));
+        if (k_picked && !f_done && stack_records_written == k_index[RECORD_COUNT_W-1:0]) begin
+          inv_record_s4_k : assert (k_ended && record_is_k(record_data_s4, k_size, k_collision));
+        end
+      end
+
+      // the watched frame, cluster and hits on the walk side
+      if (!f_picked) begin
+        inv_f_idle :
+        assert (!f_walking && !f_ended && !f_pushed && !k_picked
+                && SEQ_W'(watch_seq - frames_out) >= SEQ_W'(frames_started - frames_out));
+      end else begin
+        inv_f_desc :
+        assert (f_desc.frame_seq == watch_seq && f_desc.hits <= HIT_COUNT_W'(MAX_HITS)
+                && (!f_desc.abort || f_desc.hits == '0) && f_clusters <= f_desc.hits
+                && f_walking != f_ended);
+      end
+      if (f_walking) begin
+        inv_f_walking :
+        assert (frame_open && frame_desc == f_desc && frames_started == watch_seq + 1'b1
+                && f_clusters == frame_clusters
+                && INDEX_W'(clusters_entered - f_first_cluster) == INDEX_W'(f_clusters));
+      end else if (f_ended && !f_done) begin
+        inv_f_clusters :
+        assert (INDEX_W'(clusters_entered - f_first_cluster) >= INDEX_W'(f_clusters));
+      end
+      if (f_ended && !f_done) begin
+        inv_f_ended :
+        assert ((f_clusters == '0) == (f_desc.hits == '0)
+                && SEQ_W'(frames_started - watch_seq) != '0
+                && (frames_started != watch_seq + 1'b1 || !frame_open)
+                && f_pushed == (frames_pushed != watch_seq));
+      end
+      if (f_pushed && !f_done) begin
+        inv_f_pushed :
+        assert (f_popped == (SEQ_W'(frames_popped - watch_seq - 1'b1) < SEQ_W'(EMIT_FRAMES))
+                && (f_popped || SEQ_W'(watch_seq - frames_popped) <= SEQ_W'(EMIT_FRAMES)));
+      end else if (!f_pushed) begin
+        inv_f_unpushed : assert (!f_popped);
+      end
+      if (f_picked && !f_done) begin
+        inv_f_room :
+        assert (32'(held_stack) >= 2 * 32'(f_hits_held) && held_records >= f_hits_held
+                && 32'(f_entries) + 2 * 32'(frame_open ? frame_desc.hits - hits_sent : '0)
+                <= 2 * 32'(f_hits_held)
+                && 32'(INDEX_W'(clusters_entered - f_first_cluster))
+                + 32'(frame_open ? frame_desc.hits - hits_sent : '0) <= 32'(f_hits_held)
+                && (SEQ_W'(watch_seq - frames_out) <= SEQ_W'(EMIT_FRAMES)
+                || frames_out == watch_seq + 1'b1 && emit_ctl_frame_done)
+                && SEQ_W'(frames_started - watch_seq) <= SEQ_W'(EMIT_FRAMES));
+      end
+      if (k_picked) begin
+        inv_k :
+        assert (f_picked && k_hits != '0 && k_hits <= HIT_COUNT_W'(MAX_HITS)
+                && f_clusters > HIT_COUNT_W'(watch_cluster) && (k_ended || k_size == '0)
+                && k_index - f_first_cluster == INDEX_W'(watch_cluster)
+                && RECORD_RING_ADDR_W'(k_index) == record_slot
+                && (!k_first || (k_index == '0 && header_slot == '0)));
+        if (!f_done) begin
+          inv_k_live :
+          assert (k_offset <= f_entries && k_allocated >= HELD_STACK_W'(k_hits) + 1'b1
+                  && stack_allocated - header_slot == RING_W'(k_allocated)
+                  && 32'(k_allocated) <= STACK_RING_DEPTH
+                  && INDEX_W'(clusters_entered - k_index) <= INDEX_W'(EMIT_FRAMES));
+        end
+        if (k_first_known) begin
+          inv_k_first :
+          assert (k_first_length != '0 && k_first_length <= k_hits
+                  && (!k_collision || k_first_length == 1)
+                  && (k_ended || k_second_follows));
+        end
+        if (k_ended) begin
+          inv_k_ended :
+          assert (k_first_known && k_size == k_hits && k_first_length <= k_size
+                  && k_second_follows == (k_size > k_first_length)
+                  && (!k_collision || k_size == 1));
+        end
+        inv_k_ab :
+        assert (a_seen == (k_hits > HIT_COUNT_W'(watch_index_a))
+                && b_seen == (k_hits > HIT_COUNT_W'(watch_index_b))
+                && (!a_seen || a_words >= 2 && a_words <= HIT_WORDS_W'(HIT_WORDS_MAX)
+                && a_last == (k_ended && HIT_COUNT_W'(watch_index_a) + 1'b1 == k_size
+                && HIT_COUNT_W'(watch_index_a) >= k_first_length))
+                && (!b_seen || b_words >= 2 && b_words <= HIT_WORDS_W'(HIT_WORDS_MAX)
+                && b_last == (k_ended && HIT_COUNT_W'(watch_index_b) + 1'b1 == k_size
+                && HIT_COUNT_W'(watch_index_b) >= k_first_length)));
+        if (!k_ended) begin
+          inv_k_open_walk : assert (f_walking && cluster_open && k_open);
+        end
+        if (k_open) begin
+          inv_k_last :
+          assert (cluster_hits == k_hits && open_collision == k_collision
+                  && cluster_header == header_slot
+                  && open_first_length == (k_first_known ? k_first_length : k_hits)
+                  && k_first_known == (!first_open || !cluster_open)
+                  && clusters_entered == k_index + 1'b1
+                  && cluster_open == !k_ended && (!frame_open || f_walking || frame_clusters == '0)
+                  && (f_done || k_allocated == HELD_STACK_W'(k_hits) + 1'b1));
+        end else if (!f_done) begin
+          inv_k_later :
+          assert (k_ended && next_seen && RING_W'(cluster_header - header_slot) > RING_W'(k_size)
+                  && HELD_STACK_W'(RING_W'(cluster_header - header_slot)) < k_allocated);
+        end
+        if (!k_first_known) begin
+          inv_k_header_unwritten :
+          assert (!header_written && !(stack_header_write_s1 && stack_header_addr_s1 == header_slot)
+                  && !(stack_header_write_s2 && stack_header_addr_s2 == header_slot));
+        end else if (!header_written) begin
+          inv_k_header_pending :
+          assert (stack_header_write_s1 && stack_header_addr_s1 == header_slot
+                  && stack_header_data_s1 == header_expected
+                  || stack_header_write_s2 && stack_header_addr_s2 == header_slot
+                  && stack_header_data_s2 == header_expected);
+        end else begin
+          if (!f_done) begin
+            inv_k_header_once :
+            assert (!(stack_header_write_s1 && stack_header_addr_s1 == header_slot)
+                    && !(stack_header_write_s2 && stack_header_addr_s2 == header_slot));
+          end
+          if (!k_header_read) begin
+            inv_k_header_word : assert (header_word == header_expected);
+          end
+        end
+        if (a_seen && !a_written) begin
+          inv_a_pending :
+          assert (stack_hit_write && stack_hit_addr == slot_a && stack_hit_data == a_expected);
+        end else if (a_written && !(k_header_read && k_reads > place_a)) begin
+          inv_a_word : assert (word_a == a_expected);
+        end
+        if (!a_seen) begin
+          inv_a_unseen : assert (!a_written);
+        end
+        if (a_written && !f_done) begin
+          inv_a_once : assert (!(stack_hit_write && stack_hit_addr == slot_a));
+        end
+        if (b_seen && !b_written) begin
+          inv_b_pending :
+          assert (stack_hit_write && stack_hit_addr == slot_b && stack_hit_data == b_expected);
+        end else if (b_written && !(k_header_read && k_reads > place_b)) begin
+          inv_b_word : assert (word_b == b_expected);
+        end
+        if (!b_seen) begin
+          inv_b_unseen : assert (!b_written);
+        end
+        if (b_written && !f_done) begin
+          inv_b_once : assert (!(stack_hit_write && stack_hit_addr == slot_b));
+        end
+        if (next_seen) begin
+          inv_next :
+          assert (k_ended && (f_done || INDEX_W'(clusters_entered - k_index) >= INDEX_W'(2)
+                  && INDEX_W'(clusters_entered - k_index) <= INDEX_W'(EMIT_FRAMES))
+                  && (next_in_f ? next_cluster == HIT_COUNT_W'(watch_cluster) + 1'b1
+                  && f_clusters > next_cluster && next_frame == watch_seq
+                  : next_cluster == '0 && f_ended
+                  && f_clusters == HIT_COUNT_W'(watch_cluster) + 1'b1
+                  && (f_done || SEQ_W'(next_frame - watch_seq - 1'b1) < SEQ_W'(EMIT_FRAMES)))
+                  && (k_exited
+                  || SEQ_W'(frames_started - next_frame - 1'b1) < SEQ_W'(EMIT_FRAMES)));
+        end
+      end else begin
+        inv_k_idle :
+        assert (!k_ended && !k_header_read && !k_exited && k_reads == '0 && k_items == '0
+                && !a_seen && !b_seen && !next_seen && !header_written
+                && !k_items_done && !k_record_out && a_out == '0 && b_out == '0 && !a_done
+                && !b_done && a_issued == '0 && b_issued == '0 && !record_next
+                && !record_second);
+        if (f_walking) begin
+          inv_k_ahead : assert (frame_clusters <= HIT_COUNT_W'(watch_cluster));
+        end
+      end
+
+      // the walker
+      inv_walker_pipe :
+      assert ((walker_state == WALKER_HEADER) == (idstack_read_s1 && read_header_s1)
+              && (walker_state != WALKER_HEADER || idstack_read_s1 && read_header_s1
+              && read_addr_s1 == walker_header)
+              && (walker_state != WALKER_SECOND_WAIT || idstack_read_s1 && !read_header_s1)
+              && (!walker_item_pending || 32'(item_count) < ITEM_DEPTH
+              && walker_state != WALKER_IDLE && walker_state != WALKER_HEADER
+              && walker_read_second == (walker_state == WALKER_SECOND_WAIT)
+              && (walker_read_second || walker_read_end == (walker_state == WALKER_NEXT))));
+      if (read_in_k_s1) begin
+        inv_read_in_k :
+        assert (k_picked && k_header_read
+                && (!idstack_read_s1 || read_header_s1 || k_reads != '0
+                && read_addr_s1 == ((k_reads <= k_first_length)
+                ? header_slot + RING_W'(k_first_length - k_reads) + 1'b1
+                : header_slot + RING_W'(k_reads)))
+                && (!walker_item_pending || !k_exited && !k_items_done
+                && k_items + 1'b1 == k_reads));
+      end
+      inv_watched_reads :
+      assert (read_watched_hit_s1 == (read_addr_s1 == slot_a || read_addr_s1 == slot_b)
+              && read_place_s1 == HIT_COUNT_W'(read_addr_s1 - header_slot - 1'b1)
+              && (!idstack_read_s1 || read_addr_s1 != header_slot || read_watched_s1 == header_word)
+              && (!idstack_read_s1 || read_addr_s1 != slot_a || read_addr_s1 == header_slot
+              || read_watched_s1 == word_a)
+              && (!idstack_read_s1 || read_addr_s1 != slot_b || read_addr_s1 == header_slot
+              || read_addr_s1 == slot_a || read_watched_s1 == word_b)
+              && (!record_read_s1 || record_addr_s1 != record_slot
+              || record_watched_s1 == record_word)
+              && (!queue_read_s1 || queue_addr_s1 != queue_slot || queue_watched_s1 == queue_word));
+      if (idstack_read_s1 && read_in_k_s1 && !read_header_s1 && read_addr_s1 == slot_a) begin
+        inv_read_a : assert (read_watched_s1 == a_expected);
+      end
+      if (idstack_read_s1 && read_in_k_s1 && !read_header_s1 && read_addr_s1 == slot_b) begin
+        inv_read_b : assert (read_watched_s1 == b_expected);
+      end
+      if (read_k_header_s1) begin
+        inv_read_header :
+        assert (idstack_read_s1 && read_header_s1 && k_picked && k_header_read
+                && (read_addr_s1 != header_slot || read_watched_s1 == header_expected));
+      end
+      inv_walker_state :
+      assert (walker_state <= WALKER_SECOND_WAIT && walker_frames == TAG_W'(frames_popped)
+              && walker_item_pending == (idstack_read_s1 && !read_header_s1));
+      if (frames_popped == watch_seq && !f_popped) begin
+        if (walker_state == WALKER_IDLE) begin
+          inv_f_idle_headers :
+          assert (walker_headers == RING_W'(f_picked ? f_first_cluster : clusters_entered)
+                  && (f_picked || frames_started == watch_seq));
+        end else begin
+          inv_f_headers :
+          assert (f_picked && walker_headers == RING_W'(f_first_cluster) + RING_W'(walker_cluster)
+                  + RING_W'(walker_state != WALKER_NEXT)
+                  && 32'(walker_cluster) + 32'(walker_state != WALKER_NEXT) <= 32'(f_clusters));
+        end
+      end
+      if (k_picked && !k_header_read) begin
+        inv_k_before :
+        assert (k_reads == '0 && k_items == '0 && !k_exited
+                && SEQ_W'(watch_seq - frames_popped) <= SEQ_W'(EMIT_FRAMES)
+                && (frames_popped != watch_seq || walker_state == WALKER_IDLE
+                || walker_cluster < HIT_COUNT_W'(watch_cluster)
+                || walker_cluster == HIT_COUNT_W'(watch_cluster) && walker_state == WALKER_NEXT));
+        if (k_first) begin
+          inv_k_first_before :
+          assert (walker_headers == '0 && walker_header == '0 && cluster_ends == '0
+                  && (walker_state == WALKER_IDLE || walker_state == WALKER_NEXT)
+                  && (walker_state == WALKER_IDLE || walker_cluster == '0)
+                  && records_issued == '0);
+        end
+      end
+      if (k_reading) begin
+        inv_k_reading :
+        assert (walker_frames == watch_seq[TAG_W-1:0] && frames_popped == watch_seq
+                && walker_cluster == HIT_COUNT_W'(watch_cluster)
+                && walker_headers == RING_W'(k_index) + 1'b1 && cluster_ends == k_index
+                && k_items == k_reads - HIT_COUNT_W'(walker_item_pending && read_in_k_s1)
+                && !k_exited && k_reads <= k_hits && !f_popped
+                && (!walker_item_pending || read_in_k_s1));
+        case (walker_state)
+          WALKER_HEADER: begin
+            inv_k_header_state :
+            assert (k_reads == '0 && read_k_header_s1 && read_addr_s1 == header_slot);
+          end
+          WALKER_FIRST: begin
+            inv_k_first_state :
+            assert (k_first_known && k_reads < k_first_length
+                    && walker_left == k_first_length - k_reads
+                    && walker_addr == header_slot + RING_W'(k_first_length - k_reads)
+                    && walker_second == k_second_follows
+                    && walker_next == header_slot + RING_W'(k_first_length) + 1'b1);
+          end
+          WALKER_SECOND: begin
+            inv_k_second_state :
+            assert (k_first_known && k_second_follows && k_reads >= k_first_length
+                    && walker_next == header_slot + RING_W'(k_reads) + 1'b1
+                    && (!k_ended || k_reads < k_size));
+          end
+          WALKER_SECOND_WAIT: begin
+            inv_k_wait_state :
+            assert (k_first_known && k_second_follows && k_reads > k_first_length
+                    && walker_next == header_slot + RING_W'(k_reads) && idstack_read_s1
+                    && read_in_k_s1 && !read_header_s1 && read_addr_s1 == walker_next);
+          end
+          default: begin
+            inv_k_state : assert (1'b0);
+          end
+        endcase
+      end
+      if (k_read_all) begin
+        inv_k_read_all :
+        assert (walker_header == header_slot + RING_W'(k_size) + 1'b1
+                && (walker_state == WALKER_NEXT || walker_state == WALKER_IDLE)
+                && walker_headers == RING_W'(k_index) + 1'b1
+                && cluster_ends + INDEX_W'(walker_item_pending && read_in_k_s1) == k_index + 1'b1
+                && k_items + HIT_COUNT_W'(walker_item_pending && read_in_k_s1) == k_size
+                && (!(walker_item_pending && read_in_k_s1) || !f_popped)
+                && (!f_popped || !next_seen
+                || SEQ_W'(next_frame - frames_popped) <= SEQ_W'(EMIT_FRAMES)));
+        if (!f_popped) begin
+          inv_k_after :
+          assert (walker_state == WALKER_NEXT && frames_popped == watch_seq
+                  && walker_cluster == HIT_COUNT_W'(watch_cluster) + 1'b1);
+        end else begin
+          inv_k_after_frame :
+          assert (f_ended && f_clusters == HIT_COUNT_W'(watch_cluster) + 1'b1
+                  && (walker_state == WALKER_IDLE || walker_cluster == '0));
+        end
+      end
+
+      // frame queue
+      inv_queue :
+      assert (32'(queue_count) + 32'(queue_read_pending) <= 2
+              && queue_body <= (EMIT_FRAMES_W + 1)'(EMIT_FRAMES)
+              && frames_pushed - frames_popped == SEQ_W'(queue_count) + SEQ_W'(queue_read_pending)
+              + SEQ_W'(queue_body)
+              && SEQ_W'(frames_pushed - frames_popped) <= SEQ_W'(frames_started - frames_out)
+              && queue_head_valid == (queue_count != '0) && queue_read_s1 == queue_read_pending);
+      if (f_ended && !f_pushed) begin
+        inv_f_summary : assert (stack_summary_push && stack_summary == f_summary);
+      end
+      if (f_pushed && !f_popped) begin
+        inv_f_queued : assert (f_queue_place < SEQ_W'(frames_pushed - frames_popped));
+        if (f_queue_place < SEQ_W'(queue_count)) begin
+          inv_f_head : assert (queue_items[f_queue_place[0]] == f_summary);
+        end else if (f_queue_place == SEQ_W'(queue_count) && queue_read_pending) begin
+          inv_f_read : assert (queue_addr_s1 == queue_slot && queue_watched_s1 == f_summary);
+        end else begin
+          inv_f_body :
+          assert (EMIT_FRAMES_W'(queue_read_index) + EMIT_FRAMES_W'(f_body_place) == queue_slot
+                  && queue_written && queue_word == f_summary);
+        end
+      end
+
+      // items
+      inv_items :
+      assert (item_count <= 3'(ITEM_DEPTH) && item_write_ptr == 2'(item_read_ptr + item_count)
+              && items_pushed - items_popped == INDEX_W'(item_count)
+              && frames_out + SEQ_W'(flight_lasts) + SEQ_W'(queued_frames) == frames_popped
+              && cluster_ends == records_issued + INDEX_W'(queued_ends)
+              - INDEX_W'(head_record_issued));
+      if (item_count == '0) begin
+        inv_beat_empty : assert (beat_index == '0 && !beat_in_record);
+      end else if (queued[0].frame_end || beat_in_record) begin
+        inv_beat_record : assert (beat_index <= HIT_WORDS_W'(1));
+      end else begin
+        inv_beat_hit : assert (beat_index < queued[0].ptr.words || queued[0].ptr.words == '0);
+      end
+      if (beat_in_record) begin
+        inv_beat_in_record :
+        assert (item_count != '0 && queued[0].hit && queued[0].cluster_end
+                && (beat_index == '0 || record_count != '0));
+      end
+      if (k_items != '0 && !k_items_done) begin
+        inv_k_items :
+        assert (k_header_read && INDEX_W'(items_pushed - k_first_item) >= INDEX_W'(k_items)
+                && k_popped <= INDEX_W'(k_items) && INDEX_W'(items_pushed - k_first_item)
+                <= INDEX_W'(k_items) + 3'(ITEM_DEPTH)
+                && (INDEX_W'(items_popped - k_first_item) <= INDEX_W'(k_items)
+                || INDEX_W'(k_first_item - items_popped) <= INDEX_W'(ITEM_DEPTH))
+                && (k_items == k_size && k_ended
+                || items_pushed - k_first_item == INDEX_W'(k_items))
+                && !(k_ended && k_items == k_size && k_popped == INDEX_W'(k_items)));
+      end
+      if (k_items_done) begin
+        inv_k_items_done : assert (k_items == k_size && k_ended && k_header_read);
+      end
+      inv_a_issued : assert (a_issued == a_issued_expected && b_issued == b_issued_expected);
+
+      // records
+      inv_record_queue :
+      assert (32'(record_count) + 32'(prefetch_pending) <= RECORD_FIFO_DEPTH
+              && record_write_ptr == 1'(record_read_ptr + record_count)
+              && records_popped == RECORD_COUNT_W'(records_issued - INDEX_W'(head_record_issued))
+              && records_out + INDEX_W'(flight_records) == records_issued);
+      if (prefetch_pending && k_picked && !f_done
+          && prefetch_count - 1'b1 == k_index[RECORD_COUNT_W-1:0]) begin
+        inv_record_read_k :
+        assert (record_read_k_s1 && record_addr_s1 == record_slot && record_is_k(
+            record_watched_s1, k_size, k_collision
+        ));
+      end
+      if (prefetch_pending) begin
+        inv_record_read : assert (record_read_s1);
+      end
+      if (record_read_k_s1) begin
+        inv_record_read_watched :
+        assert (record_read_s1 && record_addr_s1 == record_slot && k_picked && !f_done
+                && prefetch_count - 1'b1 == k_index[RECORD_COUNT_W-1:0]);
+      end
+      if (k_picked && !f_done) begin
+        if (k_record_ahead != '0 && k_record_ahead <= RECORD_COUNT_W'(64)) begin
+          if (k_record_behind == '0 || k_record_behind > RECORD_COUNT_W'(64)) begin
+            inv_record_k : assert (record_written && record_is_k(record_word, k_size, k_collision));
+          end
+        end else begin
+          inv_record_k_unwritten :
+          assert (!record_written && RECORD_COUNT_W'(k_index[RECORD_COUNT_W-1:0]
+                  - stack_records_written) <= RECORD_COUNT_W'(4)
+                  && (k_record_behind == '0 || k_record_behind > RECORD_COUNT_W'(64)));
+        end
+      end
+
+      // beats in flight
+      inv_flight :
+      assert (32'(outstanding) == 32'(beat_valid_s1) + 32'(skid_count) + 32'(out_valid)
+              && 32'(skid_count) <= SKID_DEPTH && (out_valid || skid_count == '0)
+              && skid_write_ptr == 1'(skid_read_ptr + skid_count)
+              && (!out_valid || out_last == out_beat.side.frame_last));
+      inv_last_type : assert (last_type inside {PAYLOAD_TAG, WT_CLUSTER, WT_FRAME, 4'h0});
+      inv_issued_record :
+      assert (head_record_issued == (issued_type == WT_CLUSTER)
+              && (item_count != '0 && queued[0].frame_end && beat_index == HIT_WORDS_W'(1))
+              == (issued_type == WT_FRAME));
+      inv_out_a :
+      assert (32'(flight_a) == 32'(a_issued) - 32'(a_out) && a_out <= a_issued
+              && a_done == (a_seen && a_out == a_words)
+              && (!a_done || a_issued == a_words)
+              && (a_out == '0 || a_done || a_issued == a_words || flight_a == flight_beats));
+      inv_out_b :
+      assert (32'(flight_b) == 32'(b_issued) - 32'(b_out) && b_out <= b_issued
+              && b_done == (b_seen && b_out == b_words)
+              && (!b_done || b_issued == b_words)
+              && (b_out == '0 || b_done || b_issued == b_words || flight_b == flight_beats));
+      if (k_picked && (a_issued != '0 || b_issued != '0)) begin
+        inv_out_order :
+        assert ((place_a > place_b || b_issued == '0 || a_issued == a_words)
+                && (place_b > place_a || a_issued == '0 || b_issued == b_words)
+                && (place_a > place_b || b_out == '0 || a_done)
+                && (place_b > place_a || a_out == '0 || b_done) && k_header_read);
+      end
+      if (record_next) begin
+        inv_record_next :
+        assert (k_picked && !k_record_out && records_out == k_index
+                && (flight_beats == '0 ? beat_in_record && beat_index == '0 && item_count != '0
+                && queued_k[0] : flight_data[0][OUT_W-1-:4] == WT_CLUSTER));
+      end
+      if (record_next || record_second || k_sent_next) begin
+        inv_record_flags :
+        assert (k_picked && !f_closed && !f_done && (record_next || records_out == k_index + 1'b1));
+      end
+      if (record_second) begin
+        inv_record_second : assert (k_record_out && last_type == WT_CLUSTER);
+      end
+      if (k_picked && k_record_out) begin
+        inv_k_record_out :
+        assert (k_record_issued && (!a_exists || a_done) && (!b_exists || b_done)
+                && (f_done || INDEX_W'(records_out - k_index - 1'b1) < INDEX_W'(EMIT_FRAMES)));
+      end
+      if (k_picked && !k_record_out && k_record_issued) begin
+        inv_k_record_flight : assert (INDEX_W'(k_index - records_out) < INDEX_W'(flight_records));
+      end
+      if (k_picked && !k_record_issued) begin
+        inv_k_record_ahead :
+        assert (!k_record_out && INDEX_W'(k_index - records_issued) <= INDEX_W'(EMIT_FRAMES)
+                && INDEX_W'(k_index - records_out) >= INDEX_W'(flight_records));
+      end
+      if (f_last_next) begin
+        inv_f_last_next : assert (f_record_out && last_type == WT_FRAME);
+      end
+      if (f_picked && !f_closed && last_type == WT_FRAME && frames_out == watch_seq) begin
+        inv_f_word_out : assert (f_record_out && f_last_next);
+      end
+      if (k_picked && !f_done && !k_record_out && last_type == WT_CLUSTER
+          && records_out == k_index + 1'b1) begin
+        inv_k_word_out : assert (1'b0);
+      end
+      if (k_picked && !f_done && k_record_out && last_type == WT_CLUSTER
+          && records_out == k_index + 1'b1) begin
+        inv_k_second_next : assert (record_second);
+      end
+      if (f_picked && !f_record_out) begin
+        inv_f_record_ahead :
+        assert (SEQ_W'(watch_seq - frames_out) <= SEQ_W'(EMIT_FRAMES) && !f_closed && !f_done
+                && !f_last_next);
+      end
+      if (f_record_out) begin
+        inv_f_record_out :
+        assert (f_popped && f_ended && !f_walking
+                && (!k_picked || k_record_out && k_ended && k_items_done)
+                && (f_closed != f_last_next) && (f_closed || frames_out == watch_seq));
+      end
+      if (f_closed) begin
+        inv_f_closed :
+        assert (f_record_out && (f_done || frames_out == watch_seq + 1'b1 && emit_ctl_frame_done));
+      end
+      if (f_done) begin
+        inv_f_done : assert (f_closed);
+      end
+      if (!f_picked) begin
+        inv_f_out_idle : assert (!f_record_out && !f_done && !f_closed && !f_last_next);
+      end
+      if (k_exited) begin
+        inv_k_exited :
+        assert (k_picked && k_header_read && k_ended && k_reads == k_size && next_seen
+                && k_items == k_size);
+      end
+      if (k_header_read) begin
+        inv_k_header_read : assert (k_picked && k_reads <= k_hits && k_items <= k_reads);
+      end
+      if (k_picked && !f_done && (a_issued != '0 || a_out != '0)) begin
+        inv_a_causal :
+        assert (k_header_read && (k_items_done || INDEX_W'(k_items) > INDEX_W'(place_a)));
+      end
+      if (k_picked && !f_done && (b_issued != '0 || b_out != '0)) begin
+        inv_b_causal :
+        assert (k_header_read && (k_items_done || INDEX_W'(k_items) > INDEX_W'(place_b)));
+      end
+      if (k_picked && k_header_read && k_reads > place_a) begin
+        inv_a_read : assert (a_written);
+      end
+      if (k_picked && k_header_read && k_reads > place_b) begin
+        inv_b_read : assert (b_written);
+      end
+      if (k_picked && !f_done && k_record_behind != '0
+          && k_record_behind <= RECORD_COUNT_W'(EMIT_FRAMES)) begin
+        inv_record_k_read : assert (record_written);
+      end
+      if (k_items_done) begin
+        inv_k_done :
+        assert (k_header_read && k_ended && k_reads == k_size && !k_reading
+                && (!a_exists || a_issued == a_words) && (!b_exists || b_issued == b_words));
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < 4; entry++) begin : g_side_entry
+    always_comb begin
+      if (rst_n) begin
+        if (32'(entry) < 32'(side_count)) begin
+          inv_side_charge : assert (side_entries[(32'(side_read_ptr)+entry)%4].charge == '0);
+          if (k_picked && k_ended && !f_done
+              && side_first_record + RECORD_COUNT_W'(entry) == k_index[RECORD_COUNT_W-1:0]) begin
+            inv_side_k :
+            assert (side_entries[(32'(side_read_ptr) + entry) % 4].count == k_size
+                    && side_entries[(32'(side_read_ptr) + entry) % 4].collision == k_collision);
+          end
+        end
+      end
+    end
+  end
+  for (genvar entry = 0; entry < ITEM_DEPTH; entry++) begin : g_item_entry
+    always_comb begin
+      if (rst_n) begin
+        if (queued_valid[entry]) begin
+          inv_item_kind : assert (queued[entry].hit != queued[entry].frame_end);
+          if (queued_k[entry]) begin
+            inv_item_k :
+            assert (queued[entry].hit
+                    && queued[entry].cluster_end
+                    == (k_ended && queued_place[entry] + 1'b1 == INDEX_W'(k_size))
+                    && queued_frame[entry] == watch_seq && queued_record[entry] == k_index);
+            if (queued_place[entry] == INDEX_W'(place_a)) begin
+              inv_item_a : assert (a_seen && queued[entry].ptr == a_ptr);
+            end else if (queued_place[entry] == INDEX_W'(place_b)) begin
+              inv_item_b : assert (b_seen && queued[entry].ptr == b_ptr);
+            end else begin
+              inv_item_k_clear :
+              assert (clear_of(
+                  queued[entry].ptr, window_a
+              ) && clear_of(
+                  queued[entry].ptr, window_b
+              ));
+            end
+          end else if (queued[entry].hit) begin
+            inv_item_clear :
+            assert (clear_of(queued[entry].ptr, window_a) && clear_of(queued[entry].ptr, window_b));
+          end
+          if (queued[entry].frame_end && f_picked && !f_closed
+              && queued_frame[entry] == watch_seq) begin
+            inv_item_f : assert (f_popped && queued[entry].frame == f_summary);
+          end
+        end
+      end
+    end
+  end
+  for (genvar entry = 0; entry < RECORD_FIFO_DEPTH; entry++) begin : g_record_entry
+    always_comb begin
+      if (rst_n) begin
+        if (32'(entry) < 32'(record_count)) begin
+          inv_record_entry :
+          assert (record_fits(record_entries[(32'(record_read_ptr)+entry)%RECORD_FIFO_DEPTH]));
+          if (k_picked && !f_done
+              && records_popped + RECORD_COUNT_W'(entry) == k_index[RECORD_COUNT_W-1:0]) begin
+            inv_record_entry_k :
+            assert (record_is_k(
+                record_entries[(32'(record_read_ptr)+entry)%RECORD_FIFO_DEPTH], k_size, k_collision
+            ));
+          end
+        end
+      end
+    end
+  end
+  for (genvar slot = 0; slot < FLIGHT; slot++) begin : g_flight_slot
+    always_comb begin
+      if (rst_n) begin
+        if (flight_valid[slot]) begin
+          inv_flight_type :
+          assert (flight_data[slot][OUT_W-1-:4] inside {PAYLOAD_TAG, WT_CLUSTER, WT_FRAME, 4'h0});
+          if (flight_data[slot][OUT_W-1-:4] == PAYLOAD_TAG) begin
+            inv_flight_payload :
+            assert (flight_data[slot] == payload_word(
+                flight_data[slot][LIN_W-1:0]
+            ) && flight_data[slot][LIN_W-1-:SEGMENT_W] < SEGMENT_W'(PAYLOAD_SEGMENTS) &&
+                !flight_frame_last[slot] && !flight_cluster_last[slot]);
+          end
+          if (flight_data[slot][OUT_W-1-:4] == WT_CLUSTER
+              || flight_data[slot][OUT_W-1-:4] == WT_FRAME) begin
+            inv_flight_first : assert (!flight_frame_last[slot] && !flight_cluster_last[slot]);
+          end
+          if (flight_data[slot][OUT_W-1-:4] == 4'h0) begin
+            inv_flight_second :
+            assert (flight_frame_last[slot] != flight_cluster_last[slot]
+                    && (slot == 0 ? last_type : flight_data[slot-1][OUT_W-1-:4])
+                    == (flight_frame_last[slot] ? WT_FRAME : WT_CLUSTER));
+          end
+          if (slot > 0 && flight_data[slot-1][OUT_W-1-:4] inside {WT_CLUSTER, WT_FRAME}) begin
+            inv_flight_pair : assert (flight_data[slot][OUT_W-1-:4] == 4'h0);
+          end
+          if (slot == 0 && last_type inside {WT_CLUSTER, WT_FRAME}) begin
+            inv_flight_pair_out : assert (flight_data[slot][OUT_W-1-:4] == 4'h0);
+          end
+          if (a_out != '0 && !a_done && 3'(slot) < flight_a
+              || a_issued != '0 && a_issued < a_words && 3'(slot) >= flight_beats - flight_a) begin
+            inv_flight_a_block : assert (flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS));
+          end
+          if (b_out != '0 && !b_done && 3'(slot) < flight_b
+              || b_issued != '0 && b_issued < b_words && 3'(slot) >= flight_beats - flight_b) begin
+            inv_flight_b_block : assert (flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS));
+          end
+          // K's record comes next after the last word of K's last hit
+          if (k_ended && (flight_word_a[slot] + 1'b1 == a_words && place_a + 1'b1 == k_size
+              || flight_word_b[slot] + 1'b1 == b_words && place_b + 1'b1 == k_size)) begin
+            if (slot + 1 < FLIGHT && flight_valid[(slot+1)%FLIGHT]) begin
+              inv_flight_record_next :
+              assert (flight_data[(slot+1)%FLIGHT][OUT_W-1-:4] == WT_CLUSTER);
+            end else begin
+              inv_issue_record_next :
+              assert (item_count != '0 && beat_in_record && beat_index == '0 && queued_k[0]);
+            end
+          end
+          if (slot > 0 && flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS)
+              && flight_a_before[slot] != '0) begin
+            inv_flight_a_next :
+            assert (flight_word_a[(slot+FLIGHT-1)%FLIGHT] != HIT_WORDS_W'(WINDOW_WORDS));
+          end
+          if (slot > 0 && flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS)
+              && flight_b_before[slot] != '0) begin
+            inv_flight_b_next :
+            assert (flight_word_b[(slot+FLIGHT-1)%FLIGHT] != HIT_WORDS_W'(WINDOW_WORDS));
+          end
+          if (flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS)) begin
+            inv_flight_a :
+            assert (a_seen && flight_word_a[slot] == a_out + HIT_WORDS_W'(flight_a_before[slot])
+                    && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq
+                    && records_out + INDEX_W'(flight_records_before[slot]) == k_index
+                    && (place_b > place_a || flight_b_before[slot] == flight_b));
+          end
+          if (flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS)) begin
+            inv_flight_b :
+            assert (b_seen && flight_word_b[slot] == b_out + HIT_WORDS_W'(flight_b_before[slot])
+                    && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq
+                    && records_out + INDEX_W'(flight_records_before[slot]) == k_index
+                    && (place_a > place_b || flight_a_before[slot] == flight_a));
+          end
+          if (flight_data[slot][OUT_W-1-:4] == WT_CLUSTER && k_picked && !k_record_out
+              && records_out + INDEX_W'(flight_records_before[slot]) == k_index) begin
+            inv_flight_k :
+            assert (record_is_k(
+                {flight_data[slot], 64'd0}, k_size, k_collision
+            ) && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq &&
+                (!a_exists || a_issued == a_words) && (!b_exists || b_issued == b_words));
+          end
+          if (flight_data[slot][OUT_W-1-:4] == WT_FRAME && f_picked && !f_record_out
+              && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq) begin
+            inv_flight_f : assert (flight_data[slot][47:32] == watch_seq);
+          end
+          if (flight_frame_last[slot] && f_picked && !f_closed
+              && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq) begin
+            inv_flight_f_last :
+            assert (flight_hits[slot] == f_desc.hits
+                    && flight_segments[slot] == f_desc.payload_segments);
+          end
+          if (flight_cluster_last[slot] && k_picked && !f_done
+              && records_out + INDEX_W'(flight_records_before[slot]) == k_index + 1'b1) begin
+            inv_flight_k_last : assert (flight_collision[slot] == k_collision);
+          end
+        end
+      end
+    end
+  end
+
+
+  // Ring wrap and full ring. Each cover needs the watched entry to be written, or walked, in
+  // the trace under the wrap or full condition, and then to leave the port.
+  if (COVERS) begin : g_covers
+    logic a_last_word;
+    logic k_record_word0;
+    logic f_record_last;
+    logic a_write_wrap = 1'b0;
+    logic k_record_write_wrap = 1'b0;
+    logic f_queue_write_wrap = 1'b0;
+    logic a_walk_wrap = 1'b0;
+    logic a_walk_full = 1'b0;
+    logic f_start_full = 1'b0;
+
+    assign a_last_word = beat && beat_word_a != HIT_WORDS_W'(WINDOW_WORDS)
+        && beat_word_a + 1'b1 == a_words;
+    assign k_record_word0 = beat && k_picked && !k_record_out && record_beat
+        && records_out == k_index;
+    assign f_record_last = beat && f_picked && !f_closed && m_axis_tlast && frames_out == watch_seq;
+
+    always_ff @(posedge clk) begin
+      if (a_seen && !a_written && idstack_write && idstack_write_addr == slot_a
+          && slot_a < header_slot) begin
+        a_write_wrap <= 1'b1;
+      end
+      if (k_picked && !record_written && record_write
+          && stack_records_written == k_index[RECORD_COUNT_W-1:0]
+          && record_write_addr == RECORD_RING_ADDR_W'(RECORD_RING_DEPTH - 1)) begin
+        k_record_write_wrap <= 1'b1;
+      end
+      if (f_ended && !f_pushed && queue_push && queue_ram_write
+          && queue_ram_addr == EMIT_FRAMES_W'(EMIT_FRAMES - 1)) begin
+        f_queue_write_wrap <= 1'b1;
+      end
+      if (hit_is_a && 32'(window_a) + 32'(env_words) > PAYLOAD_WORDS) begin
+        a_walk_wrap <= 1'b1;
+      end
+      if (hit_is_a && 32'(held_stack) == STACK_RING_DEPTH) begin
+        a_walk_full <= 1'b1;
+      end
+      if (f_picked && env_start && !frame_open && held_frames == HELD_FRAMES_W'(EMIT_FRAMES)) begin
+        f_start_full <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        // K's entries run over the end of the ID stack ring
+        cover_stack_wrap : cover (a_last_word && a_write_wrap);
+        // K's record is written to the last slot of the record ring
+        cover_record_wrap : cover (k_record_word0 && k_record_write_wrap);
+        // F's summary is written to the last slot of the frame queue RAM
+        cover_queue_wrap : cover (f_record_last && f_queue_write_wrap);
+        // A's words run over the end of the payload ring
+        cover_payload_wrap : cover (a_last_word && a_walk_wrap);
+        // A is walked while the ID stack and record rings are fully reserved
+        cover_rings_full : cover (a_last_word && a_walk_full);
+        // a frame start is held back by EMIT_FRAMES frames in emission until F leaves
+        cover_frames_full : cover (f_record_last && f_start_full);
+      end
+    end
+  end
+
+endmodule
