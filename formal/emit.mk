@@ -1,43 +1,52 @@
 FORMAL_OUT ?= $(abspath $(BUILD_DIR)/formal)
-EMIT_FORMAL_TASKS := prove cluster cover
-EMIT_FORMAL_FULL_TASKS := records cover_frame
+
+# Jobs are written as sby file and task, the file named without its hrl_ prefix. The order proof
+# takes the longest, so it runs alone while the other CI jobs run one after the other, and emit
+# adds no more than two solver processes to make formal.
+EMIT_FORMAL_LONG := emit_order:prove
+EMIT_FORMAL_SHORT := emit:prove emit:cover emit_order:cover
+EMIT_FORMAL_FULL := emit:records emit:cover_frame
 
 .PHONY: formal-emit formal-emit-full
 
-# The tasks run at once. The cluster task is bounded, so its line gives the depth and never
-# reads as a pass; any other result but PASS fails.
-emit_formal_run = \
-	mkdir -p $(FORMAL_OUT); \
-	for task in $(1); do \
-	  (cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_OUT)/emit_$$task hrl_emit.sby $$task \
-	      > $(FORMAL_OUT)/emit_$$task.log 2>&1) & \
-	done; wait; \
-	status=0; \
-	for task in $(1); do \
-	  log=$(FORMAL_OUT)/emit_$$task.log; \
+emit_formal_jobs = for job in $(1); do \
+	  name=$${job%%:*}; task=$${job\#\#*:}; \
+	  (cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_OUT)/$${name}_$$task hrl_$$name.sby $$task \
+	      > $(FORMAL_OUT)/$${name}_$$task.log 2>&1); \
+	done
+
+# Each line names what its result means, and any result but PASS fails. The order covers start
+# from any state that meets every check, not from reset.
+emit_formal_report = status=0; \
+	for job in $(1); do \
+	  name=$${job%%:*}; task=$${job\#\#*:}; log=$(FORMAL_OUT)/$${name}_$$task.log; \
+	  sby=formal/hrl_$$name.sby; \
 	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | head -n 1); \
-	  case $$task:$$result in \
-	    prove:PASS|records:PASS) \
-	      depth=$$(sed -n "s/^$$task: depth \([0-9]*\)$$/\1/p" formal/hrl_emit.sby); \
+	  mode=$$(sed -n "s/^$$task: mode \([a-z]*\)$$/\1/p" $$sby); \
+	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' $$log | sort -n | tail -n 1); \
+	  case $$job:$$mode:$$result in \
+	    *:prove:PASS) \
+	      depth=$$(sed -n "s/^$$task: depth \([0-9]*\)$$/\1/p" $$sby); \
 	      note="unbounded, $$depth-induction from every state that meets all assertions"; \
 	      grep -q 'successful proof by k-induction' $$log || { result=UNKNOWN; note="not proved, see $$log"; };; \
-	    cluster:PASS) \
-	      depth=$$(sed -n 's/^cluster: depth \([0-9]*\)$$/\1/p' formal/hrl_emit.sby); \
-	      result=BOUNDED; \
-	      note="no failure in $$depth cycles from reset, not a proof";; \
-	    cover:PASS|cover_frame:PASS) \
-	      step=$$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' $$log | tail -n 1); \
+	    emit_order:cover:cover:PASS) \
+	      note="reachability from states that meet every check, every cover reached by step $$step";; \
+	    *:cover:PASS) \
 	      note="reachability only, scenario complete at step $$step";; \
 	    *) note="see $$log";; \
 	  esac; \
-	  echo "emit $$task: $${result:-no result}, $$note"; \
-	  case $$result in PASS|BOUNDED) ;; *) status=1;; esac; \
+	  echo "$$(echo $$name | tr _ ' ') $$task: $${result:-no result}, $$note"; \
+	  [ "$$result" = PASS ] || status=1; \
 	done; \
 	exit $$status
 
 formal-emit:
-	@$(call emit_formal_run,$(EMIT_FORMAL_TASKS))
+	@mkdir -p $(FORMAL_OUT)
+	@($(call emit_formal_jobs,$(EMIT_FORMAL_LONG))) & ($(call emit_formal_jobs,$(EMIT_FORMAL_SHORT))) & wait
+	@$(call emit_formal_report,$(EMIT_FORMAL_LONG) $(EMIT_FORMAL_SHORT))
 
 # the watched frame's record proof and the deep cover take about 13 minutes each
 formal-emit-full:
-	@$(call emit_formal_run,$(EMIT_FORMAL_FULL_TASKS))
+	@mkdir -p $(FORMAL_OUT)
+	@for job in $(EMIT_FORMAL_FULL); do ($(call emit_formal_jobs,$$job)) & done; wait
+	@$(call emit_formal_report,$(EMIT_FORMAL_FULL))

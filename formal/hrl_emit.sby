@@ -1,12 +1,10 @@
 # prove: k-induction of the frame checks with the harness invariants (tlast, frame order, output
 # hold, frame_done). records: the same with the watched frame's record and hit count, outside CI
-# for its run time. cluster: hit and cluster order of the watched frame, bounded from reset.
-# cover and cover_frame: a directed watched frame of two clusters, to its second side and to its
-# frame record.
+# for its run time. cover and cover_frame: a directed watched frame of two clusters, to its second
+# side and to its frame record. The order of hits and clusters is proved in hrl_emit_order.sby.
 [tasks]
 prove
 records
-cluster
 cover
 cover_frame
 
@@ -15,8 +13,6 @@ prove: mode prove
 prove: depth 3
 records: mode prove
 records: depth 3
-cluster: mode bmc
-cluster: depth 15
 cover: mode cover
 cover: depth 17
 cover_frame: mode cover
@@ -25,14 +21,12 @@ cover_frame: depth 40
 [engines]
 prove: smtbmc bitwuzla
 records: smtbmc bitwuzla
-cluster: abc bmc3
 cover: smtbmc yices
 cover_frame: smtbmc yices
 
 [script]
 prove: read_slang -DHRL_SMALL -G CHECKS=0 --top hrl_emit_formal -f files.f
 records: read_slang -DHRL_SMALL -G CHECKS=1 --top hrl_emit_formal -f files.f
-cluster: read_slang -DHRL_SMALL -G CHECKS=2 --top hrl_emit_formal -f files.f
 cover: read_slang -DHRL_SMALL -G CHECKS=2 -G COVER_SCENARIO=1 --top hrl_emit_formal -f files.f
 cover_frame: read_slang -DHRL_SMALL -G CHECKS=2 -G COVER_SCENARIO=2 --top hrl_emit_formal -f files.f
 prep -top hrl_emit_formal
