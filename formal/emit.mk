@@ -1,10 +1,10 @@
 FORMAL_OUT ?= $(abspath $(BUILD_DIR)/formal)
 
-# Jobs are written as sby file and task, the file named without its hrl_ prefix. The order proof
-# takes the longest, so it runs alone while the other CI jobs run one after the other, and emit
-# adds no more than two solver processes to make formal.
-EMIT_FORMAL_LONG := emit_order:prove
-EMIT_FORMAL_SHORT := emit:prove emit:cover emit_order:cover
+# Jobs are written as sby file and task, the file named without its hrl_ prefix. The jobs of each
+# list run one after the other and the two lists side by side, so emit adds no more than two
+# solver processes to make formal. The lists take about the same time.
+EMIT_FORMAL_ORDER := emit_order:prove emit_order:cover
+EMIT_FORMAL_FRAMES := emit:prove emit:cover
 EMIT_FORMAL_FULL := emit:records emit:cover_frame
 
 .PHONY: formal-emit formal-emit-full
@@ -21,9 +21,10 @@ emit_formal_report = status=0; \
 	for job in $(1); do \
 	  name=$${job%%:*}; task=$${job\#\#*:}; log=$(FORMAL_OUT)/$${name}_$$task.log; \
 	  sby=formal/hrl_$$name.sby; \
-	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | head -n 1); \
+	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log 2> /dev/null | head -n 1); \
 	  mode=$$(sed -n "s/^$$task: mode \([a-z]*\)$$/\1/p" $$sby); \
-	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' $$log | sort -n | tail -n 1); \
+	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' $$log 2> /dev/null \
+	      | sort -n | tail -n 1); \
 	  case $$job:$$mode:$$result in \
 	    *:prove:PASS) \
 	      depth=$$(sed -n "s/^$$task: depth \([0-9]*\)$$/\1/p" $$sby); \
@@ -42,8 +43,9 @@ emit_formal_report = status=0; \
 
 formal-emit:
 	@mkdir -p $(FORMAL_OUT)
-	@($(call emit_formal_jobs,$(EMIT_FORMAL_LONG))) & ($(call emit_formal_jobs,$(EMIT_FORMAL_SHORT))) & wait
-	@$(call emit_formal_report,$(EMIT_FORMAL_LONG) $(EMIT_FORMAL_SHORT))
+	@($(call emit_formal_jobs,$(EMIT_FORMAL_ORDER))) & ($(call emit_formal_jobs,$(EMIT_FORMAL_FRAMES))) & \
+	  wait
+	@$(call emit_formal_report,$(EMIT_FORMAL_ORDER) $(EMIT_FORMAL_FRAMES))
 
 # the watched frame's record proof and the deep cover take about 13 minutes each
 formal-emit-full:
