@@ -1048,6 +1048,13 @@ module hrl_emit_order_formal
     pop_expected_s1 <= RING_W'(f_picked ? f_first_cluster : clusters_entered);
   end
 
+  // the hit read last cycle has no word in either window
+  logic read_clear_a;
+  logic read_clear_b;
+
+  assign read_clear_a = clear_of(idstack_read_data.hit.ptr, window_a);
+  assign read_clear_b = clear_of(idstack_read_data.hit.ptr, window_b);
+
   // RAM words that the harness watches read back as last written
   always_comb begin
     if (rst_n) begin
@@ -1085,17 +1092,12 @@ module hrl_emit_order_formal
 
       // hits of other clusters carry no watched payload word
       if (idstack_read_s1 && !read_header_s1 && !read_in_k_s1) begin
-        assume (clear_of(idstack_read_data.hit.ptr, window_a) &&
-                clear_of(idstack_read_data.hit.ptr, window_b));
+        assume (read_clear_a && read_clear_b);
       end
 
       // K's other hits carry their own last flag and no watched payload word
       if (idstack_read_s1 && !read_header_s1 && read_in_k_s1 && !read_watched_hit_s1) begin
-        assume (clear_of(
-            idstack_read_data.hit.ptr, window_a
-        ) && clear_of(
-            idstack_read_data.hit.ptr, window_b
-        ));
+        assume (read_clear_a && read_clear_b);
         assume (idstack_read_data.hit.last
                 == (k_ended && read_place_s1 + 1'b1 == k_size && read_place_s1 >= k_first_length));
       end
@@ -1105,10 +1107,10 @@ module hrl_emit_order_formal
         assume (record_read_data.word_type == WT_CLUSTER && record_read_data.charge == '0);
       end
 
-      // Frames between F and the cluster after K have no clusters, and frames before F have
-      // none when K is the first cluster since reset. These hold in the cycle the walker uses
-      // them, which is safe because the check on a frame's own summary needs no constraint
-      // on that frame.
+      // Frames between F and the cluster after K have no clusters, the frame of that cluster has
+      // some, and frames before F have none when K is the first cluster since reset. These
+      // hold in the cycle the walker uses them, which is safe because the check on a frame's
+      // own summary needs no constraint on that frame.
       if (queue_head_valid && k_ended && f_popped && !k_exited
           && (!next_seen || frames_popped != next_frame)) begin
         assume (queue_head.clusters == '0);
@@ -1179,7 +1181,7 @@ module hrl_emit_order_formal
       end
 
       // F's summary reaches the walker intact
-      if (queue_head_valid && f_ended && !f_popped && walker_frames == watch_seq[TAG_W-1:0]) begin
+      if (queue_head_valid && f_ended && !f_popped && frames_popped == watch_seq) begin
         f_head : assert (queue_head == f_summary);
       end
 
@@ -1266,7 +1268,7 @@ module hrl_emit_order_formal
 
   always_comb begin
     if (rst_n && beat) begin
-      // each word of A leaves once, in order, inside K and F
+      // every word of A and of B leaves once, in order, inside K and F
       if (beat_word_a != HIT_WORDS_W'(WINDOW_WORDS)) begin
         a_once :
         assert (a_seen && !a_done && beat_word_a == a_out && frames_out == watch_seq
@@ -1803,10 +1805,8 @@ module hrl_emit_order_formal
               && (!acc_valid_s2 || acc_end_s2 == end_history[1])
               && acc_finish_s3 == end_history[2] && div_valid == end_history[12:3]
               && record_write_s4 == end_history[13]);
-      inv_side :
-      assert (32'(side_count) == $countones(
-          div_valid
-      ) && side_write_ptr == 2'(side_read_ptr + side_count));
+      inv_side_count : assert (32'(side_count) == $countones(div_valid));
+      inv_side_ptr : assert (side_write_ptr == 2'(side_read_ptr + side_count));
       inv_records_written :
       assert (stack_records_written == RECORD_COUNT_W'(clusters_ended - INDEX_W'(ends_in_pipe)));
       if (acc_valid_s1) begin
@@ -2198,10 +2198,8 @@ module hrl_emit_order_formal
               && records_out + INDEX_W'(flight_records) == records_issued);
       if (prefetch_pending && k_picked && !f_done
           && prefetch_count - 1'b1 == k_index[RECORD_COUNT_W-1:0]) begin
-        inv_record_read_k :
-        assert (record_read_k_s1 && record_addr_s1 == record_slot && record_is_k(
-            record_watched_s1, k_size, k_collision
-        ));
+        inv_record_read_k : assert (record_read_k_s1 && record_addr_s1 == record_slot);
+        inv_record_read_k_word : assert (record_is_k(record_watched_s1, k_size, k_collision));
       end
       if (prefetch_pending) begin
         inv_record_read : assert (record_read_s1);
@@ -2378,12 +2376,8 @@ module hrl_emit_order_formal
             end else if (queued_place[entry] == INDEX_W'(place_b)) begin
               inv_item_b : assert (b_seen && queued[entry].ptr == b_ptr);
             end else begin
-              inv_item_k_clear :
-              assert (clear_of(
-                  queued[entry].ptr, window_a
-              ) && clear_of(
-                  queued[entry].ptr, window_b
-              ));
+              inv_item_k_clear_a : assert (clear_of(queued[entry].ptr, window_a));
+              inv_item_k_clear_b : assert (clear_of(queued[entry].ptr, window_b));
             end
           end else if (queued[entry].hit) begin
             inv_item_clear :
@@ -2398,22 +2392,23 @@ module hrl_emit_order_formal
     end
   end
   for (genvar entry = 0; entry < RECORD_FIFO_DEPTH; entry++) begin : g_record_entry
+    cluster_record_t queued_record_word;
+
+    assign queued_record_word = record_entries[(32'(record_read_ptr)+entry)%RECORD_FIFO_DEPTH];
+
     always_comb begin
       if (rst_n) begin
         if (32'(entry) < 32'(record_count)) begin
-          inv_record_entry :
-          assert (record_fits(record_entries[(32'(record_read_ptr)+entry)%RECORD_FIFO_DEPTH]));
+          inv_record_entry : assert (record_fits(queued_record_word));
           if (k_picked && !f_done
               && records_popped + RECORD_COUNT_W'(entry) == k_index[RECORD_COUNT_W-1:0]) begin
-            inv_record_entry_k :
-            assert (record_is_k(
-                record_entries[(32'(record_read_ptr)+entry)%RECORD_FIFO_DEPTH], k_size, k_collision
-            ));
+            inv_record_entry_k : assert (record_is_k(queued_record_word, k_size, k_collision));
           end
         end
       end
     end
   end
+
   for (genvar slot = 0; slot < FLIGHT; slot++) begin : g_flight_slot
     always_comb begin
       if (rst_n) begin
@@ -2422,10 +2417,10 @@ module hrl_emit_order_formal
           assert (flight_data[slot][OUT_W-1-:4] inside {PAYLOAD_TAG, WT_CLUSTER, WT_FRAME, 4'h0});
           if (flight_data[slot][OUT_W-1-:4] == PAYLOAD_TAG) begin
             inv_flight_payload :
-            assert (flight_data[slot] == payload_word(
-                flight_data[slot][LIN_W-1:0]
-            ) && flight_data[slot][LIN_W-1-:SEGMENT_W] < SEGMENT_W'(PAYLOAD_SEGMENTS) &&
-                !flight_frame_last[slot] && !flight_cluster_last[slot]);
+            assert (flight_data[slot] == payload_word(flight_data[slot][LIN_W-1:0]));
+            inv_flight_payload_side :
+            assert (flight_data[slot][LIN_W-1-:SEGMENT_W] < SEGMENT_W'(PAYLOAD_SEGMENTS)
+                    && !flight_frame_last[slot] && !flight_cluster_last[slot]);
           end
           if (flight_data[slot][OUT_W-1-:4] == WT_CLUSTER
               || flight_data[slot][OUT_W-1-:4] == WT_FRAME) begin
@@ -2488,11 +2483,11 @@ module hrl_emit_order_formal
           end
           if (flight_data[slot][OUT_W-1-:4] == WT_CLUSTER && k_picked && !k_record_out
               && records_out + INDEX_W'(flight_records_before[slot]) == k_index) begin
+            inv_flight_k_word :
+            assert (record_is_k({flight_data[slot], 64'd0}, k_size, k_collision));
             inv_flight_k :
-            assert (record_is_k(
-                {flight_data[slot], 64'd0}, k_size, k_collision
-            ) && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq &&
-                (!a_exists || a_issued == a_words) && (!b_exists || b_issued == b_words));
+            assert (frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq
+                    && (!a_exists || a_issued == a_words) && (!b_exists || b_issued == b_words));
           end
           if (flight_data[slot][OUT_W-1-:4] == WT_FRAME && f_picked && !f_record_out
               && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq) begin
