@@ -382,28 +382,33 @@ The walk order itself is checked in simulation by the walk testbench.
 Formal proof of emit
 --------------------
 
-The harness ``hrl_emit_formal`` drives ``hrl_emit`` in build F at the formal size
-(``HRL_SMALL``: 16 channels, 8 bins and 16 hits, so an ID stack ring of 128 entries,
-a record ring of 64 records, 64 frames in emission and a payload of 12 segments of
-32 words). The walk side is free within the rules of the unit interface. A frame
-carries 0 to 16 hits, a hit event comes at least five cycles after the previous one
-and at least three cycles after its frame starts, the flags of consecutive hits form
-legal clusters (a collision hit is a cluster of its own and the last hit of a frame
-closes its cluster), a frame of zero hits starts and ends in one cycle, and any other
-frame ends after its last hit. A frame starts only when the rings have room for it as
-ctl grants it (2n ID entries, n records, at most EMIT_FRAMES frames), and
-``emit_ctl_frame_done`` frees the room with its hit count. m_axis_tready is free in
-every cycle.
+Emit is proved in build F at the formal size (``HRL_SMALL``: 16 channels, 8 bins
+and 16 hits, so an ID stack ring of 128 entries, a record ring of 64 records, 64
+frames in emission and a payload of 12 segments of 32 words). Two harnesses drive
+the real ``hrl_emit`` with its ID stack, rings and frame queue. Both keep the
+latency of the centroid divider and let it return arbitrary quotients, and both give
+every hit a zero position, charge and peak, so record arithmetic is left to the emit
+unit testbench.
 
-The solver picks one watched frame. Its hit v occupies words 8v to 8v + 7 of a
-128-word window of the payload ring at a base that the solver also picks, and the
-words of every other frame lie outside the window. The payload model returns the
-address of each word as its data, so every output beat names the hit and word it
-carries. Three parts of the model are abstracted. The RAM wrapper is replaced by a
-model with arbitrary initial contents and arbitrary read data after a write, the
-centroid divider keeps its latency but returns arbitrary quotients, and the hit
-positions, charges and peaks are zero. Record arithmetic is left to the emit unit
-testbench.
+The walk side is free within the rules of the unit interface. A frame carries 0 to
+16 hits, a hit event comes at least five cycles after the previous one and at least
+three cycles after its frame starts, the flags of consecutive hits form legal
+clusters (a collision hit is a cluster of its own and the last hit of a frame closes
+its cluster), a frame of zero hits starts and ends in one cycle, and any other frame
+ends after its last hit. A frame starts only when the rings have room for it as ctl
+grants it (2n ID entries, n records, at most EMIT_FRAMES frames), and
+``emit_ctl_frame_done`` frees the room with its hit count. m_axis_tready is free in
+every cycle. The payload model returns the address of each word as its data, so
+every output beat names the payload word it carries.
+
+Frame checks
+~~~~~~~~~~~~
+
+The harness ``hrl_emit_formal`` picks one watched frame. Its hit v occupies words
+8v to 8v + 7 of a 128-word window of the payload ring at a base that the solver also
+picks, and the words of every other frame lie outside the window. The RAM wrapper is
+replaced by a model with arbitrary initial contents and arbitrary read data after a
+write.
 
 .. list-table::
    :header-rows: 1
@@ -424,15 +429,6 @@ testbench.
        count and the hit and segment counts of its frame_done
      - k-induction of depth 3 with 63 harness invariants
      - proven for every reachable state (13 minutes, ``make formal-emit-full``)
-   * - cluster
-     - every word of the watched frame's hits leaves once and only inside its frame,
-       the first side in reverse walk order and then the second side in walk order,
-       each cluster record right after its cluster's last hit with the cluster's hit
-       count and COLLISION, cluster_sent after it, payload reads within the 12
-       segments, and the checks of records
-     - bounded model check from reset (abc bmc3)
-     - no failure in 15 cycles from reset (40 seconds), which reaches the first hit
-       words of the first frame only. Not a proof, see Known issues
    * - cover
      - a watched frame of three hits in two clusters, the first with both sides
      - cover of a directed run
@@ -442,9 +438,131 @@ testbench.
      - cover of a directed run
      - reached in cycles 30 and 37 (12 minutes, ``make formal-emit-full``)
 
-The same checks run in simulation as the concurrent assertions of
-``hrl_emit_order_checker``, which is bound to ``hrl_emit`` in both builds. It builds
-the expected stream from the walk events, takes the expected payload words from the
+Order of hits and clusters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``hrl_emit_order_formal`` proves the order with watched entries. The
+solver picks a frame F by its sequence number, a cluster K by its place in F, and two
+hits A and B by their place in K in walk order, A before B. The harness follows these
+entries and the cluster that is entered after K, and nothing else. A and B get payload
+windows of eight words at places that the solver picks, and no other hit has a word in
+either window. Emit treats payload addresses as data, so this leaves out no control
+behaviour.
+
+No ring content is modelled. The RAM wrapper is replaced by
+``formal/hrl_emit_ram_free.sv``, in which every read returns an arbitrary word. The
+harness follows the last write of five words: the ID stack slots of K's header, of A
+and of B, the record ring slot of K's record and the frame queue slot of F's summary.
+A read of one of these returns its last write. The invariants of the proof relate the
+pointers and counters of emit (ID stack top and end, header counts, walker state, item
+queue, record prefetch, frame queue, output skid buffer) to the positions of the
+watched entries. Every reference into emit is made in one block at the top of the
+harness.
+
+The words that are not watched are constrained by the following rules. Each rule is
+what a check below proves for the watched entry. Because the solver may place the
+watched entry on any hit, cluster or frame, each rule holds for every entry once the
+checks hold, by induction over time. A rule constrains an event of the cycle before
+the check that relies on it, except the rule on frame summaries, which the check on a
+frame's own summary does not need for that frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule on words and events that are not watched
+     - proved by
+   * - a hit read while the walker is in another cluster carries no word of either
+       window
+     - k_read_a, k_read_b (A's and B's entries are written once with their pointers
+       and read unchanged)
+   * - a read of another hit of K carries its own last flag and no word of either
+       window
+     - k_read_a, k_read_b
+   * - the header that the walker reads as K's place in F is in K's header slot, and
+       the cluster ends of all earlier clusters are queued by then
+     - k_exit (the header read after K's is that of the next cluster, one slot past
+       K's last hit, with K's cluster end queued), and k_first_entry for the first
+       cluster since reset
+   * - the walker enters F with the headers of all earlier frames read
+     - f_exit
+   * - before K's header is read, no cluster end beyond the clusters before K is
+       queued
+     - the reading checks of the cluster that the walker is in
+   * - a record read other than K's has type 0xC and a zero charge
+     - k_record_word
+   * - the summary at the head of the frame queue has no clusters for a frame between
+       F and the frame of the next cluster, at least one for that frame, and none for
+       a frame before F when K is the first cluster since reset
+     - f_head (F's summary reaches the head intact)
+   * - a frame_done frees no more hits than are held, less the records still queued
+       and the hits still to come, and one before F no more than the frames before F
+       hold
+     - f_done_hits
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement
+     - bound SVA in hrl_emit_order_checker
+   * - a_once, b_once, a_whole, b_whole
+     - every word of A and of B leaves exactly once, in word order, unbroken, inside
+       F and after exactly the cluster records of the clusters entered before K
+     - hit_once_in_order
+   * - a_order, b_order
+     - A and B leave in the order reverse(first side) then second side
+     - hit_once_in_order
+   * - record_after_hit, k_record, k_record_second, k_cluster_sent
+     - K's record follows K's last hit and follows A and B, carries K's hit count and
+       COLLISION, is followed by its second word, and is counted by
+       emit_ctl_cluster_sent with K's COLLISION
+     - record_after_cluster, cluster_sent_after_record
+   * - f_record, f_record_last, f_closes, f_done_hits
+     - F's frame record follows K's record, carries F's sequence number and closes F
+       with tlast, and F's frame_done carries F's hit and segment counts
+     - frame_in_order, frame_done_hits
+   * - payload_read_segment
+     - payload reads stay within the 12 segments
+     - payload_read_segment
+
+The checks that carry the rules (k_read_place, k_header_word, k_read_a, k_read_b,
+k_no_pop, k_exit, k_first_entry, f_exit, f_head, k_record_word) name emit internals
+and have no counterpart in the order checker, which sees the ports of emit only.
+Because clusters and frames are each followed by the next, the properties give the
+order of any two clusters and any two frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - method
+     - result
+   * - order prove
+     - 1-induction (smtbmc with bitwuzla) with 170 harness invariants
+     - proven for every reachable state (6.1 minutes)
+   * - order cover
+     - cover from any state that meets every check (the checks are assumed and reset
+       is left out)
+     - every cover reached by step 9 (2.7 minutes)
+
+``make formal`` runs the prove and cover tasks of both emit harnesses next to the walk
+proof, four solver processes at a time, and took 8.9 minutes in all. It prints the method
+of each result and fails on any result but PASS.
+
+The covers show that the rules and invariants leave room for the watched entries to
+pass a ring wrap and a full ring. Each needs the watched entry to be written, or
+walked, inside the trace: K's entries running over the end of the ID stack ring, K's
+record in the last slot of the record ring, F's summary in the last slot of the frame
+queue RAM, A's words running over the end of the payload ring, A walked while the ID
+stack and record rings are fully reserved, and F's frame record leaving while
+EMIT_FRAMES frames hold back a frame start. They are not reached from reset, because a
+ring wrap takes more than 300 cycles from reset at the formal size. The order
+checker has the same covers in simulation (stack_wrap_cover, record_wrap_cover,
+rings_full_cover, frames_full_cover), which random_mix, flow_ring_wrap and
+flow_queue_full reach from reset.
+
+The order checker runs the same checks in simulation in both builds. It builds the
+expected stream from the walk events, takes the expected payload words from the
 emitter's own payload reads, and compares every output beat.
 
 Other runs
