@@ -24,7 +24,7 @@ hrl_emit_pkg.sv
 hrl_emit_ram_free.sv
 hrl_emit_fifo.sv
 hrl_emit_div_free.sv
-hrl_emit_frames.sv
+hrl_ram_fifo.sv
 hrl_emit_stack.sv
 hrl_emit_read.sv
 hrl_emit_axis.sv
@@ -37,7 +37,7 @@ hrl_emit_order_formal.sv
 hrl_emit_ram_free.sv
 ../rtl/hrl_emit_fifo.sv
 hrl_emit_div_free.sv
-../rtl/hrl_emit_frames.sv
+../rtl/hrl_ram_fifo.sv
 ../rtl/hrl_emit_stack.sv
 ../rtl/hrl_emit_read.sv
 ../rtl/hrl_emit_axis.sv

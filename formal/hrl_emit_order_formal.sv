@@ -372,17 +372,17 @@ module hrl_emit_order_formal
   assign stack_summary         = u_emit.u_stack.summary_s1;
   assign stack_records_written = u_emit.u_stack.records_written;
 
-  assign queue_items[0]        = u_emit.u_frames.head_items[0];
-  assign queue_items[1]        = u_emit.u_frames.head_items[1];
+  assign queue_items[0]        = u_emit.u_frames.head_entries[0];
+  assign queue_items[1]        = u_emit.u_frames.head_entries[1];
   assign queue_count           = u_emit.u_frames.head_count;
-  assign queue_read_pending    = u_emit.u_frames.read_pending_s1;
+  assign queue_read_pending    = u_emit.u_frames.read_s1;
   assign queue_write_index     = u_emit.u_frames.write_index;
   assign queue_read_index      = u_emit.u_frames.read_index;
   assign queue_ram_write       = u_emit.u_frames.ram_write;
   assign queue_ram_read        = u_emit.u_frames.ram_read;
-  assign queue_ram_addr        = u_emit.u_frames.u_ram.addr;
-  assign queue_ram_wdata       = u_emit.u_frames.u_ram.wdata;
-  assign queue_ram_rdata       = u_emit.u_frames.u_ram.rdata;
+  assign queue_ram_addr        = u_emit.u_frames.g_bank[0].u_bank.addr;
+  assign queue_ram_wdata       = u_emit.u_frames.g_bank[0].u_bank.wdata;
+  assign queue_ram_rdata       = u_emit.u_frames.g_bank[0].u_bank.rdata;
 
   assign walker_state          = u_emit.u_read.g_walker.walker_state;
   assign walker_frames         = u_emit.u_read.g_walker.walker_frames;
