@@ -1175,6 +1175,11 @@ module hrl_emit_order_formal
                 && cluster_ends_next == k_index + 1'b1);
       end
 
+      // the frame of the cluster after K is not left before K is
+      if (queue_pop && next_seen && !k_exited) begin
+        k_pop_order : assert (frames_popped != next_frame);
+      end
+
       // the walker leaves F with all its headers read
       if (queue_pop && f_pushed && !f_popped && frames_popped == watch_seq) begin
         f_exit : assert (walker_headers == RING_W'(f_first_cluster + INDEX_W'(f_clusters)));
