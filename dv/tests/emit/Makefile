@@ -14,6 +14,7 @@ SOURCES := $(ROOT)/rtl/hrl_pkg.sv \
 	$(ROOT)/rtl/hrl_emit_axis.sv \
 	$(ROOT)/rtl/hrl_emit.sv \
 	$(ROOT)/dv/checkers/hrl_emit_checker.sv \
+	$(ROOT)/dv/checkers/hrl_emit_order_checker.sv \
 	$(ROOT)/dv/checkers/hrl_ram_fifo_checker.sv \
 	$(ROOT)/dv/tests/emit/hrl_emit_tb.sv
 
