@@ -7,7 +7,8 @@ WALK_FORMAL_TASKS := prove cover
 formal:
 	@$(MAKE) --no-print-directory -j2 formal-walk formal-emit
 
-# The tasks run at once. Each line names what its result means, and any result but PASS fails.
+# The tasks run at once. Each line names what its result means, and any result but PASS prints FAIL
+# and fails.
 formal-walk:
 	@mkdir -p $(FORMAL_OUT)
 	@for task in $(WALK_FORMAL_TASKS); do \
@@ -22,13 +23,14 @@ formal-walk:
 	    prove:PASS) \
 	      depth=$$(sed -n 's/^prove: depth \([0-9]*\)$$/\1/p' formal/hrl_walk.sby); \
 	      note="unbounded, $$depth-induction from every state that meets all assertions"; \
-	      grep -q 'successful proof by k-induction' $$log || { result=UNKNOWN; note="not proved, see $$log"; };; \
+	      grep -q 'successful proof by k-induction' $$log \
+	          || { result=FAIL; note="no k-induction proof, see $$log"; };; \
 	    cover:PASS) \
 	      step=$$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' $$log | tail -n 1); \
 	      note="reachability only, scenario complete at step $$step";; \
-	    *) note="see $$log";; \
+	    *) note="sby result $${result:-missing}, see $$log"; result=FAIL;; \
 	  esac; \
-	  echo "walk $$task: $${result:-no result}, $$note"; \
+	  echo "walk $$task: $$result, $$note"; \
 	  [ "$$result" = PASS ] || status=1; \
 	done; \
 	exit $$status
