@@ -2,9 +2,9 @@ FORMAL_OUT ?= $(abspath $(BUILD_DIR)/formal)
 
 # Jobs are written as sby file and task, the file named without its hrl_ prefix. The jobs of each
 # list run one after the other and the two lists side by side, so emit adds no more than two
-# solver processes to make formal. The lists take about the same time.
-EMIT_FORMAL_ORDER := emit_order:prove emit_order:cover
-EMIT_FORMAL_FRAMES := emit:prove emit:cover
+# solver processes to make formal. The order proof takes about as long as the other three jobs.
+EMIT_FORMAL_LONG := emit_order:prove
+EMIT_FORMAL_SHORT := emit:prove emit:cover emit_order:cover
 EMIT_FORMAL_FULL := emit:records emit:cover_frame
 
 .PHONY: formal-emit formal-emit-full
@@ -15,37 +15,41 @@ emit_formal_jobs = for job in $(1); do \
 	      > $(FORMAL_OUT)/$${name}_$$task.log 2>&1); \
 	done
 
-# Each line names what its result means, and any result but PASS fails. The order covers start
-# from any state that meets every check, not from reset.
+# Each line names what its result means. PASS needs a k-induction proof in prove mode or every
+# cover reached in cover mode. A bounded pass prints BOUNDED and anything else FAIL, and both fail
+# the target. The order covers start from any state that meets every check, not from reset.
 emit_formal_report = status=0; \
 	for job in $(1); do \
 	  name=$${job%%:*}; task=$${job\#\#*:}; log=$(FORMAL_OUT)/$${name}_$$task.log; \
 	  sby=formal/hrl_$$name.sby; \
 	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log 2> /dev/null | head -n 1); \
 	  mode=$$(sed -n "s/^$$task: mode \([a-z]*\)$$/\1/p" $$sby); \
+	  depth=$$(sed -n "s/^$$task: depth \([0-9]*\)$$/\1/p" $$sby); \
 	  step=$$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' $$log 2> /dev/null \
 	      | sort -n | tail -n 1); \
 	  case $$job:$$mode:$$result in \
 	    *:prove:PASS) \
-	      depth=$$(sed -n "s/^$$task: depth \([0-9]*\)$$/\1/p" $$sby); \
 	      note="unbounded, $$depth-induction from every state that meets all assertions"; \
-	      grep -q 'successful proof by k-induction' $$log || { result=UNKNOWN; note="not proved, see $$log"; };; \
+	      grep -q 'successful proof by k-induction' $$log \
+	          || { result=FAIL; note="no k-induction proof, see $$log"; };; \
+	    *:bmc:PASS) \
+	      result=BOUNDED; note="no failure in $$depth cycles from reset, not a proof";; \
 	    emit_order:cover:cover:PASS) \
 	      note="reachability from states that meet every check, every cover reached by step $$step";; \
 	    *:cover:PASS) \
 	      note="reachability only, scenario complete at step $$step";; \
-	    *) note="see $$log";; \
+	    *) note="sby result $${result:-missing}, see $$log"; result=FAIL;; \
 	  esac; \
-	  echo "$$(echo $$name | tr _ ' ') $$task: $${result:-no result}, $$note"; \
+	  echo "$$(echo $$name | tr _ ' ') $$task: $$result, $$note"; \
 	  [ "$$result" = PASS ] || status=1; \
 	done; \
 	exit $$status
 
 formal-emit:
 	@mkdir -p $(FORMAL_OUT)
-	@($(call emit_formal_jobs,$(EMIT_FORMAL_ORDER))) & ($(call emit_formal_jobs,$(EMIT_FORMAL_FRAMES))) & \
+	@($(call emit_formal_jobs,$(EMIT_FORMAL_LONG))) & ($(call emit_formal_jobs,$(EMIT_FORMAL_SHORT))) & \
 	  wait
-	@$(call emit_formal_report,$(EMIT_FORMAL_ORDER) $(EMIT_FORMAL_FRAMES))
+	@$(call emit_formal_report,$(EMIT_FORMAL_LONG) $(EMIT_FORMAL_SHORT))
 
 # the watched frame's record proof and the deep cover take about 13 minutes each
 formal-emit-full:
