@@ -7,7 +7,7 @@ EMIT_FORMAL_LONG := emit_order:prove
 EMIT_FORMAL_SHORT := emit:prove emit:cover emit_order:cover
 EMIT_FORMAL_FULL := emit:records emit:cover_frame
 
-.PHONY: formal-emit formal-emit-full
+.PHONY: formal-emit formal-emit-full formal-emit-faults
 
 emit_formal_jobs = for job in $(1); do \
 	  name=$${job%%:*}; task=$${job\#\#*:}; \
@@ -56,3 +56,8 @@ formal-emit-full:
 	@mkdir -p $(FORMAL_OUT)
 	@for job in $(EMIT_FORMAL_FULL); do ($(call emit_formal_jobs,$$job)) & done; wait
 	@$(call emit_formal_report,$(EMIT_FORMAL_FULL))
+
+# the deliberate faults of formal/emit_order_faults.md, one after the other, outside CI
+formal-emit-faults:
+	@mkdir -p $(FORMAL_OUT)
+	@TMPDIR=/tmp $(PYTHON) formal/emit_order_faults.py --out $(FORMAL_OUT)/faults
