@@ -2,9 +2,9 @@ FORMAL_OUT ?= $(abspath $(BUILD_DIR)/formal)
 
 # Jobs are written as sby file and task, the file named without its hrl_ prefix. The jobs of each
 # list run one after the other and the two lists side by side, so emit adds no more than two
-# solver processes to make formal. The order proof takes about as long as the other three jobs.
-EMIT_FORMAL_LONG := emit_order:prove
-EMIT_FORMAL_SHORT := emit:prove emit:cover emit_order:cover
+# solver processes to make formal. The lists take about the same time.
+EMIT_FORMAL_ORDER := emit_order:prove emit_order:cover
+EMIT_FORMAL_FRAMES := emit:prove emit:cover
 EMIT_FORMAL_FULL := emit:records emit:cover_frame
 
 .PHONY: formal-emit formal-emit-full formal-emit-faults
@@ -47,9 +47,9 @@ emit_formal_report = status=0; \
 
 formal-emit:
 	@mkdir -p $(FORMAL_OUT)
-	@($(call emit_formal_jobs,$(EMIT_FORMAL_LONG))) & ($(call emit_formal_jobs,$(EMIT_FORMAL_SHORT))) & \
+	@($(call emit_formal_jobs,$(EMIT_FORMAL_ORDER))) & ($(call emit_formal_jobs,$(EMIT_FORMAL_FRAMES))) & \
 	  wait
-	@$(call emit_formal_report,$(EMIT_FORMAL_LONG) $(EMIT_FORMAL_SHORT))
+	@$(call emit_formal_report,$(EMIT_FORMAL_ORDER) $(EMIT_FORMAL_FRAMES))
 
 # the watched frame's record proof and the deep cover take about 13 minutes each
 formal-emit-full:
