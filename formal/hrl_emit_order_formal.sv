@@ -1109,8 +1109,8 @@ module hrl_emit_order_formal
 
       // Frames between F and the cluster after K have no clusters, the frame of that cluster has
       // some, and frames before F have none when K is the first cluster since reset. These
-      // hold in the cycle the walker uses them, which is safe because the check on a frame's
-      // own summary needs no constraint on that frame.
+      // constrain the head in the cycle that f_head checks it. All three are off while F is at
+      // the head, so f_head never rests on them in the same cycle.
       if (queue_head_valid && k_ended && f_popped && !k_exited
           && (!next_seen || frames_popped != next_frame)) begin
         assume (queue_head.clusters == '0);
