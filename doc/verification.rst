@@ -462,9 +462,7 @@ harness.
 The words that are not watched are constrained by the following rules. Each rule is
 what a check below proves for the watched entry. Because the solver may place the
 watched entry on any hit, cluster or frame, each rule holds for every entry once the
-checks hold, by induction over time. A rule constrains an event of the cycle before
-the check that relies on it, except the rule on frame summaries, which the check on a
-frame's own summary does not need for that frame.
+checks hold, by induction over time (see Soundness of the rules).
 
 .. list-table::
    :header-rows: 1
@@ -493,7 +491,8 @@ frame's own summary does not need for that frame.
    * - the summary at the head of the frame queue has no clusters for a frame between
        F and the frame of the next cluster, at least one for that frame, and none for
        a frame before F when K is the first cluster since reset
-     - f_head (F's summary reaches the head intact)
+     - f_head (F's summary reaches the head intact), k_pop_order (the frame of the
+       cluster after K is not popped before the walker has left K)
    * - a frame_done frees no more hits than are held, less the records still queued
        and the hits still to come, and one before F no more than the frames before F
        hold
@@ -526,10 +525,49 @@ frame's own summary does not need for that frame.
      - payload_read_segment
 
 The checks that carry the rules (k_read_place, k_header_word, k_read_a, k_read_b,
-k_no_pop, k_exit, k_first_entry, f_exit, f_head, k_record_word) name emit internals
-and have no counterpart in the order checker, which sees the ports of emit only.
-Because clusters and frames are each followed by the next, the properties give the
-order of any two clusters and any two frames.
+k_no_pop, k_pop_order, k_exit, k_first_entry, f_exit, f_head, k_record_word) name emit
+internals and have no counterpart in the order checker, which sees the ports of emit
+only. Because clusters and frames are each followed by the next, the properties give
+the order of any two clusters and any two frames.
+
+Soundness of the rules
+^^^^^^^^^^^^^^^^^^^^^^
+
+The rules are assumptions about entries that are not watched, and each is justified
+by a check of the same proof on the entry when it is watched. The argument is an
+induction over the cycles of a run of the real design, with its real RAMs, from
+reset. Assume that every check holds, for every choice of watched entries, in every
+cycle before cycle t.
+
+Every rule except the three on frame summaries names an event of cycle t - 1 (a
+read issued, a pop or a frame_done). The check on that event (k_read_a, k_read_b,
+k_exit, k_first_entry, f_exit, k_record_word, f_done_hits or the reading checks of the
+walker) ran in cycle t - 1 for the choice that watches the entry involved, so the
+rule holds in cycle t. The read-back assumptions hold because a real RAM returns its
+last write. The assumptions that tie header_slot, record_slot and queue_slot to K and
+F only choose the free slot constants.
+
+The three summary rules constrain the head of the frame queue in the same cycle in
+which f_head checks it, so the order of reasoning inside cycle t matters. f_head of a
+choice is active only while F is at the head and has not been popped. In exactly those
+cycles all three summary rules of that choice are off, because two of them need F
+popped and the third needs a frame other than F at the head. f_head in cycle t
+therefore rests on rules of earlier cycles only, and it holds for every choice, in
+particular for the choice that watches the frame now at the head. The summary rules
+of every other choice in cycle t then only state whether the cluster count of that
+frame, as the walk produced it, is zero. Which frames lie between F and the frame of
+the next cluster, or before F, follows from the pushes and pops of the frame queue up
+to cycle t - 1, which k_pop_order and the frame queue invariants (inv_queue,
+inv_f_pushed) check in those cycles. No rule and the check that justifies it depend on
+each other within one cycle. This argument is written here and has not been checked
+by a tool.
+
+The argument needs every frame to be a possible watched frame. The harness watches
+the first frame after reset whose sequence number equals the chosen 16-bit value, and
+it counts frames modulo 2^16, so the argument holds up to the cycle in which the
+65,537th frame after reset starts. Longer runs, such as the case sequence_wrap, are
+checked by the order checker in simulation only. The harness applies reset in its
+first cycle only, so a reset during traffic is not covered either.
 
 .. list-table::
    :header-rows: 1
@@ -538,16 +576,20 @@ order of any two clusters and any two frames.
      - method
      - result
    * - order prove
-     - 1-induction (smtbmc with bitwuzla) with 170 harness invariants
-     - proven for every reachable state (6.1 minutes)
+     - 1-induction (smtbmc with bitwuzla) with 170 harness invariants and 26 checks
+     - proven for every reachable state (5.1 minutes of process time)
    * - order cover
      - cover from any state that meets every check (the checks are assumed and reset
        is left out)
-     - every cover reached by step 9 (2.7 minutes)
+     - every cover reached by step 9 (2.9 minutes of process time)
 
-``make formal`` runs the prove and cover tasks of both emit harnesses next to the walk
-proof, four solver processes at a time, and took 8.9 minutes in all. It prints the method
-of each result and fails on any result but PASS.
+``make formal`` runs the order prove and cover tasks one after the other in one lane and
+the frame prove and cover tasks in a second lane, next to the two walk tasks, so four
+solver processes run at a time. It prints the method of each result. A prove
+task passes only with a k-induction proof and a cover task only with every cover
+reached. A bounded pass prints BOUNDED and any other result FAIL, and both fail the
+target. On this revision all six results were PASS, and the target took 10.8 minutes
+(649 seconds) on the 8-core machine while other jobs held its load average at about 11.
 
 The covers show that the rules and invariants leave room for the watched entries to
 pass a ring wrap and a full ring. Each needs the watched entry to be written, or
@@ -563,7 +605,63 @@ flow_queue_full reach from reset.
 
 The order checker runs the same checks in simulation in both builds. It builds the
 expected stream from the walk events, takes the expected payload words from the
-emitter's own payload reads, and compares every output beat.
+emitter's own payload reads, and compares every output beat. It is bound in every case
+of ``make test`` and in the emit unit testbench (``make unit-emit``), where the ID
+stack ring, the record ring and the frame queue wrap several times. With seed 1 both
+configurations of the unit testbench pass with no failure of the order checker: build F
+at full size sends 8,408 frames, 140,251 beats and 10,512 clusters, and build S at the
+formal size 344 frames and 715 clusters. In a run of the same seed with cover counting,
+stack_wrap_cover, record_wrap_cover and frames_full_cover were reached 1, 2 and 3 times
+in F, and record_wrap_cover, rings_full_cover and frames_full_cover 11, 2 and 4 times in
+S. rings_full_cover is not reached in F, because the unit testbench never reserves the
+whole record ring at full size.
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+Three deliberate test bugs in the emit RTL show that the order proof can fail. Each is a
+one-line change listed in ``formal/emit_order_faults.md``. ``make formal-emit-faults``
+applies each to its own copy of ``rtl/``, runs the order prove task on that copy and
+runs the emit unit testbench there in build F with seed 1. A bug is caught only if the
+proof does not pass and the order checker fails. The testbench runs on past the first
+failed assertion, because the emit checker fails first for E1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bug
+     - change in hrl_emit_read
+     - breaks
+     - order proof
+     - order checker in the emit unit testbench
+   * - E1
+     - the first side is read upward (``walker_addr + 1'b1`` in place of
+       ``walker_addr - 1'b1``)
+     - hit order
+     - not proved, induction step fails at inv_k_first_state
+     - hit_once_in_order at beat 8: word 0 of the hit starting at 0x000d expected,
+       a word of another hit seen
+   * - E2
+     - the cluster end is marked on the first-side read with two hits left
+       (``walker_left == HIT_COUNT_W'(2)``)
+     - record after the last hit
+     - not proved, induction step fails at inv_walker_pipe
+     - hit_once_in_order: word 0 of the hit starting at 0x0022 expected, a cluster
+       record beat (0xc0108553...) seen
+   * - E3
+     - a frame is finished as soon as its summary is at the head, whatever its
+       cluster count (``frame_finished = frames_read_valid``)
+     - frame order
+     - not proved, induction step fails at f_exit
+     - hit_once_in_order: word 0 of the hit starting at 0x0100 expected, a frame
+       record beat (0xf0080001...) seen
+
+All three are caught. The proof result of each bug is a failed induction step at the
+named assertion, not a trace from reset. A bounded check of the order harness from
+reset on E1 reached cycle 12 after 5 minutes with smtbmc and cycle 10 after about a
+minute with abc bmc3, each cycle taking about twice as long as the one before, short of
+the 15 to 20 cycles that these bugs need. The trace from reset therefore comes from the
+testbench.
 
 Other runs
 ----------
