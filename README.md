@@ -71,6 +71,7 @@ make test     # reference-model cases in both builds, label check, model self-te
 make elab     # Yosys elaboration, latch, loop and driver checks, both builds
 make coverage # line, branch and cover-point coverage, merged from the runs of make test
 make formal   # SymbiYosys proofs of the walk and of emit at the small size
+make formal-emit-faults  # the deliberate emit order faults of formal/emit_order_faults.md (outside CI)
 make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
 make -C syn macros  # macros per shape, both builds and sizes, checked against the flow configs
@@ -122,7 +123,7 @@ measured it.
 | line and branch coverage, both builds | 99.4% of 346 line points, 99.6% of 564 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the context RAM gates held open; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
-| emit proof at 16 channels, 8 bins, 16 hits | frame order, tlast, output hold and frame done proved unbounded (3-induction, build F); hit and cluster order bounded to 15 cycles only, see known issues | each hit once, end-to-end order, frames in order | `make formal` |
+| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the three deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
 | synthesis, F, full size | 68,238 cells, 104 macros, 213,192 um2, worst setup slack +408.1 ps | 2,083 ps at the slow corner | `make synth` |
@@ -290,21 +291,18 @@ must stay below 40,000.
   request decoded from ingest flops. The path is timed by `make synth` only,
   and the walk proof holds the gate open, so the gate logic is checked by the
   bound assertions in simulation alone.
-- The order of a frame's hits and clusters at the emit output is checked
-  formally only by bounded model checking, 15 cycles from reset (make formal,
-  emit task cluster). That reaches the first hit words of the first frame, but
-  no reversed first side of two or more hits (about 20 cycles), no cluster
-  record (about 25), no frame with hits behind another one and no wrap of the
-  ID stack or record ring. Two attempts at an unbounded result did not close.
-  abc pdr on the whole harness was still undecided after 25 minutes, with 12
-  of 17 outputs open. k-induction closes for the frame checks (tlast, frame
-  order, output hold, frame_done, and the watched frame's record and counts)
-  with 43 and 63 harness invariants, but the cluster checks would also need
-  invariants on the ID stack ring contents, the walker, the item queue and the
-  beats in flight. The same checks run in simulation in the bound checker
-  hrl_emit_order_checker in every case of make test. The emit unit
-  testbench, where all three rings wrap several times, does not compile that
-  checker.
+- The emit order proof (make formal, emit order prove) covers build F at the
+  formal size, hits of zero position, charge and peak, one reset at the start
+  and the run until the 65,537th frame after reset starts, because the
+  watched frame is the first one with its 16-bit sequence number. It assumes rules on the
+  entries that are not watched. Why they hold is argued in
+  doc/verification.rst (Soundness of the rules), but no tool checks that
+  argument. The order covers start from states that meet every check, not
+  from reset, and on the three deliberate test bugs the proof fails in its
+  induction step, not with a trace from reset. The same checks run in
+  simulation in the bound checker hrl_emit_order_checker in every case of
+  make test and in the emit unit testbench, which passes with seed 1 and in
+  which rings_full_cover is not reached in build F.
 - The emit proof covers build F only. Build S has no ID stack, and its frame
   and record order is checked in simulation by the same checker.
 - The proof of the watched frame's record (emit task records, 13 minutes) and
