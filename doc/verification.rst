@@ -496,28 +496,33 @@ The walk order itself is checked in simulation by the walk testbench.
 Formal proof of emit
 --------------------
 
-The harness ``hrl_emit_formal`` drives ``hrl_emit`` in build F at the formal size
-(``HRL_SMALL``: 16 channels, 8 bins and 16 hits, so an ID stack ring of 128 entries,
-a record ring of 64 records, 64 frames in emission and a payload of 12 segments of
-32 words). The walk side is free within the rules of the unit interface. A frame
-carries 0 to 16 hits, a hit event comes at least five cycles after the previous one
-and at least three cycles after its frame starts, the flags of consecutive hits form
-legal clusters (a collision hit is a cluster of its own and the last hit of a frame
-closes its cluster), a frame of zero hits starts and ends in one cycle, and any other
-frame ends after its last hit. A frame starts only when the rings have room for it as
-ctl grants it (2n ID entries, n records, at most EMIT_FRAMES frames), and
-``emit_ctl_frame_done`` frees the room with its hit count. m_axis_tready is free in
-every cycle.
+Emit is proved in build F at the formal size (``HRL_SMALL``: 16 channels, 8 bins
+and 16 hits, so an ID stack ring of 128 entries, a record ring of 64 records, 64
+frames in emission and a payload of 12 segments of 32 words). Two harnesses drive
+the real ``hrl_emit`` with its ID stack, rings and frame queue. Both keep the
+latency of the centroid divider and let it return arbitrary quotients, and both give
+every hit a zero position, charge and peak, so record arithmetic is left to the emit
+unit testbench.
 
-The solver picks one watched frame. Its hit v occupies words 8v to 8v + 7 of a
-128-word window of the payload ring at a base that the solver also picks, and the
-words of every other frame lie outside the window. The payload model returns the
-address of each word as its data, so every output beat names the hit and word it
-carries. Three parts of the model are abstracted. The RAM wrapper is replaced by a
-model with arbitrary initial contents and arbitrary read data after a write, the
-centroid divider keeps its latency but returns arbitrary quotients, and the hit
-positions, charges and peaks are zero. Record arithmetic is left to the emit unit
-testbench.
+The walk side is free within the rules of the unit interface. A frame carries 0 to
+16 hits, a hit event comes at least five cycles after the previous one and at least
+three cycles after its frame starts, the flags of consecutive hits form legal
+clusters (a collision hit is a cluster of its own and the last hit of a frame closes
+its cluster), a frame of zero hits starts and ends in one cycle, and any other frame
+ends after its last hit. A frame starts only when the rings have room for it as ctl
+grants it (2n ID entries, n records, at most EMIT_FRAMES frames), and
+``emit_ctl_frame_done`` frees the room with its hit count. m_axis_tready is free in
+every cycle. The payload model returns the address of each word as its data, so
+every output beat names the payload word it carries.
+
+Frame checks
+~~~~~~~~~~~~
+
+The harness ``hrl_emit_formal`` picks one watched frame. Its hit v occupies words
+8v to 8v + 7 of a 128-word window of the payload ring at a base that the solver also
+picks, and the words of every other frame lie outside the window. The RAM wrapper is
+replaced by a model with arbitrary initial contents and arbitrary read data after a
+write.
 
 .. list-table::
    :header-rows: 1
@@ -538,15 +543,6 @@ testbench.
        count and the hit and segment counts of its frame_done
      - k-induction of depth 3 with 63 harness invariants
      - proven for every reachable state (13 minutes, ``make formal-emit-full``)
-   * - cluster
-     - every word of the watched frame's hits leaves once and only inside its frame,
-       the first side in reverse walk order and then the second side in walk order,
-       each cluster record right after its cluster's last hit with the cluster's hit
-       count and COLLISION, cluster_sent after it, payload reads within the 12
-       segments, and the checks of records
-     - bounded model check from reset (abc bmc3)
-     - no failure in 15 cycles from reset (40 seconds), which reaches the first hit
-       words of the first frame only. Not a proof, see Known issues
    * - cover
      - a watched frame of three hits in two clusters, the first with both sides
      - cover of a directed run
@@ -556,10 +552,230 @@ testbench.
      - cover of a directed run
      - reached in cycles 30 and 37 (12 minutes, ``make formal-emit-full``)
 
-The same checks run in simulation as the concurrent assertions of
-``hrl_emit_order_checker``, which is bound to ``hrl_emit`` in both builds. It builds
-the expected stream from the walk events, takes the expected payload words from the
-emitter's own payload reads, and compares every output beat.
+Order of hits and clusters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``hrl_emit_order_formal`` proves the order with watched entries. The
+solver picks a frame F by its sequence number, a cluster K by its place in F, and two
+hits A and B by their place in K in walk order, A before B. The harness follows these
+entries and the cluster that is entered after K, and nothing else. A and B get payload
+windows of eight words at places that the solver picks, and no other hit has a word in
+either window. Emit treats payload addresses as data, so this leaves out no control
+behaviour.
+
+No ring content is modelled. The RAM wrapper is replaced by
+``formal/hrl_emit_ram_free.sv``, in which every read returns an arbitrary word. The
+harness follows the last write of five words: the ID stack slots of K's header, of A
+and of B, the record ring slot of K's record and the frame queue slot of F's summary.
+A read of one of these returns its last write. The invariants of the proof relate the
+pointers and counters of emit (ID stack top and end, header counts, walker state, item
+queue, record prefetch, frame queue, output skid buffer) to the positions of the
+watched entries. Every reference into emit is made in one block at the top of the
+harness.
+
+The words that are not watched are constrained by the following rules. Each rule is
+what a check below proves for the watched entry. Because the solver may place the
+watched entry on any hit, cluster or frame, each rule holds for every entry once the
+checks hold, by induction over time (see Soundness of the rules).
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule on words and events that are not watched
+     - proved by
+   * - a hit read while the walker is in another cluster carries no word of either
+       window
+     - k_read_a, k_read_b (A's and B's entries are written once with their pointers
+       and read unchanged)
+   * - a read of another hit of K carries its own last flag and no word of either
+       window
+     - k_read_a, k_read_b
+   * - the header that the walker reads as K's place in F is in K's header slot, and
+       the cluster ends of all earlier clusters are queued by then
+     - k_exit (the header read after K's is that of the next cluster, one slot past
+       K's last hit, with K's cluster end queued), and k_first_entry for the first
+       cluster since reset
+   * - the walker enters F with the headers of all earlier frames read
+     - f_exit
+   * - before K's header is read, no cluster end beyond the clusters before K is
+       queued
+     - the reading checks of the cluster that the walker is in
+   * - a record read other than K's has type 0xC and a zero charge
+     - k_record_word
+   * - the summary at the head of the frame queue has no clusters for a frame between
+       F and the frame of the next cluster, at least one for that frame, and none for
+       a frame before F when K is the first cluster since reset
+     - f_head (F's summary reaches the head intact), k_pop_order (the frame of the
+       cluster after K is not popped before the walker has left K)
+   * - a frame_done frees no more hits than are held, less the records still queued
+       and the hits still to come, and one before F no more than the frames before F
+       hold
+     - f_done_hits
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement
+     - bound SVA in hrl_emit_order_checker
+   * - a_once, b_once, a_whole, b_whole
+     - every word of A and of B leaves exactly once, in word order, unbroken, inside
+       F and after exactly the cluster records of the clusters entered before K
+     - hit_once_in_order
+   * - a_order, b_order
+     - A and B leave in the order reverse(first side) then second side
+     - hit_once_in_order
+   * - record_after_hit, k_record, k_record_second, k_cluster_sent
+     - K's record follows K's last hit and follows A and B, carries K's hit count and
+       COLLISION, is followed by its second word, and is counted by
+       emit_ctl_cluster_sent with K's COLLISION
+     - record_after_cluster, cluster_sent_after_record
+   * - f_record, f_record_last, f_closes, f_done_hits
+     - F's frame record follows K's record, carries F's sequence number and closes F
+       with tlast, and F's frame_done carries F's hit and segment counts
+     - frame_in_order, frame_done_hits
+   * - payload_read_segment
+     - payload reads stay within the 12 segments
+     - payload_read_segment
+
+The checks that carry the rules (k_read_place, k_header_word, k_read_a, k_read_b,
+k_no_pop, k_pop_order, k_exit, k_first_entry, f_exit, f_head, k_record_word) name emit
+internals and have no counterpart in the order checker, which sees the ports of emit
+only. Because clusters and frames are each followed by the next, the properties give
+the order of any two clusters and any two frames.
+
+Soundness of the rules
+^^^^^^^^^^^^^^^^^^^^^^
+
+The rules are assumptions about entries that are not watched, and each is justified
+by a check of the same proof on the entry when it is watched. The argument is an
+induction over the cycles of a run of the real design, with its real RAMs, from
+reset. Assume that every check holds, for every choice of watched entries, in every
+cycle before cycle t.
+
+Every rule except the three on frame summaries names an event of cycle t - 1 (a
+read issued, a pop or a frame_done). The check on that event (k_read_a, k_read_b,
+k_exit, k_first_entry, f_exit, k_record_word, f_done_hits or the reading checks of the
+walker) ran in cycle t - 1 for the choice that watches the entry involved, so the
+rule holds in cycle t. The read-back assumptions hold because a real RAM returns its
+last write. The assumptions that tie header_slot, record_slot and queue_slot to K and
+F only choose the free slot constants.
+
+The three summary rules constrain the head of the frame queue in the same cycle in
+which f_head checks it, so the order of reasoning inside cycle t matters. f_head of a
+choice is active only while F is at the head and has not been popped. In exactly those
+cycles all three summary rules of that choice are off, because two of them need F
+popped and the third needs a frame other than F at the head. f_head in cycle t
+therefore rests on rules of earlier cycles only, and it holds for every choice, in
+particular for the choice that watches the frame now at the head. The summary rules
+of every other choice in cycle t then only state whether the cluster count of that
+frame, as the walk produced it, is zero. Which frames lie between F and the frame of
+the next cluster, or before F, follows from the pushes and pops of the frame queue up
+to cycle t - 1, which k_pop_order and the frame queue invariants (inv_queue,
+inv_f_pushed) check in those cycles. No rule and the check that justifies it depend on
+each other within one cycle. This argument is written here and has not been checked
+by a tool.
+
+The argument needs every frame to be a possible watched frame. The harness watches
+the first frame after reset whose sequence number equals the chosen 16-bit value, and
+it counts frames modulo 2^16, so the argument holds up to the cycle in which the
+65,537th frame after reset starts. Longer runs, such as the case sequence_wrap, are
+checked by the order checker in simulation only. The harness applies reset in its
+first cycle only, so a reset during traffic is not covered either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - method
+     - result
+   * - order prove
+     - 1-induction (smtbmc with bitwuzla) with 170 harness invariants and 26 checks
+     - proven for every reachable state (5.1 minutes of process time)
+   * - order cover
+     - cover from any state that meets every check (the checks are assumed and reset
+       is left out)
+     - every cover reached by step 9 (2.9 minutes of process time)
+
+``make formal`` runs the order prove and cover tasks one after the other in one lane and
+the frame prove and cover tasks in a second lane, next to the two walk tasks, so four
+solver processes run at a time. It prints the method of each result. A prove
+task passes only with a k-induction proof and a cover task only with every cover
+reached. A bounded pass prints BOUNDED and any other result FAIL, and both fail the
+target. On this revision all six results were PASS, and the target took 10.8 minutes
+(649 seconds) on the 8-core machine while other jobs held its load average at about 11.
+
+The covers show that the rules and invariants leave room for the watched entries to
+pass a ring wrap and a full ring. Each needs the watched entry to be written, or
+walked, inside the trace: K's entries running over the end of the ID stack ring, K's
+record in the last slot of the record ring, F's summary in the last slot of the frame
+queue RAM, A's words running over the end of the payload ring, A walked while the ID
+stack and record rings are fully reserved, and F's frame record leaving while
+EMIT_FRAMES frames hold back a frame start. They are not reached from reset, because a
+ring wrap takes more than 300 cycles from reset at the formal size. The order
+checker has the same covers in simulation (stack_wrap_cover, record_wrap_cover,
+rings_full_cover, frames_full_cover), which random_mix, flow_ring_wrap and
+flow_queue_full reach from reset.
+
+The order checker runs the same checks in simulation in both builds. It builds the
+expected stream from the walk events, takes the expected payload words from the
+emitter's own payload reads, and compares every output beat. It is bound in every case
+of ``make test`` and in the emit unit testbench (``make unit-emit``), where the ID
+stack ring, the record ring and the frame queue wrap several times. With seed 1 both
+configurations of the unit testbench pass with no failure of the order checker: build F
+at full size sends 8,408 frames, 140,251 beats and 10,512 clusters, and build S at the
+formal size 344 frames and 715 clusters. In a run of the same seed with cover counting,
+stack_wrap_cover, record_wrap_cover and frames_full_cover were reached 1, 2 and 3 times
+in F, and record_wrap_cover, rings_full_cover and frames_full_cover 11, 2 and 4 times in
+S. rings_full_cover is not reached in F, because the unit testbench never reserves the
+whole record ring at full size.
+
+Deliberate test bugs
+^^^^^^^^^^^^^^^^^^^^
+
+Three deliberate test bugs in the emit RTL show that the order proof can fail. Each is a
+one-line change listed in ``formal/emit_order_faults.md``. ``make formal-emit-faults``
+applies each to its own copy of ``rtl/``, runs the order prove task on that copy and
+runs the emit unit testbench there in build F with seed 1. A bug is caught only if the
+proof does not pass and the order checker fails. The testbench runs on past the first
+failed assertion, because the emit checker fails first for E1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bug
+     - change in hrl_emit_read
+     - breaks
+     - order proof
+     - order checker in the emit unit testbench
+   * - E1
+     - the first side is read upward (``walker_addr + 1'b1`` in place of
+       ``walker_addr - 1'b1``)
+     - hit order
+     - not proved, induction step fails at inv_k_first_state
+     - hit_once_in_order at beat 8: word 0 of the hit starting at 0x000d expected,
+       a word of another hit seen
+   * - E2
+     - the cluster end is marked on the first-side read with two hits left
+       (``walker_left == HIT_COUNT_W'(2)``)
+     - record after the last hit
+     - not proved, induction step fails at inv_walker_pipe
+     - hit_once_in_order: word 0 of the hit starting at 0x0022 expected, a cluster
+       record beat (0xc0108553...) seen
+   * - E3
+     - a frame is finished as soon as its summary is at the head, whatever its
+       cluster count (``frame_finished = frames_read_valid``)
+     - frame order
+     - not proved, induction step fails at f_exit
+     - hit_once_in_order: word 0 of the hit starting at 0x0100 expected, a frame
+       record beat (0xf0080001...) seen
+
+All three are caught. The proof result of each bug is a failed induction step at the
+named assertion, not a trace from reset. A bounded check of the order harness from
+reset on E1 reached cycle 12 after 5 minutes with smtbmc and cycle 10 after about a
+minute with abc bmc3, each cycle taking about twice as long as the one before, short of
+the 15 to 20 cycles that these bugs need. The trace from reset therefore comes from the
+testbench.
 
 Other runs
 ----------
