@@ -935,14 +935,14 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
      - flops only: record_write_s4, records_written, prefetch_count,
        prefetch_pending_s1 and the record FIFO count
    * - u_emit frame queue rows (2)
-     - RAM write or read of hrl_emit_frames
+     - RAM write or read of the frame queue (hrl_ram_fifo)
      - 1
      - flops only: the push flop of hrl_emit_stack, the queue's index, head
        count and read flops, and a pop decided from the walker state, the
        item FIFO count and the head flops. RAM read data goes to the head
        flops
    * - u_ingest commit queue banks (2)
-     - RAM write or read of hrl_ingest_queue
+     - RAM write or read of the commit queue (hrl_ram_fifo)
      - 1
      - flops only: the push flop of parse, the queue's index, head count and
        read flops, and a pop decided from the grant and commit flops and the
