@@ -777,6 +777,62 @@ minute with abc bmc3, each cycle taking about twice as long as the one before, s
 the 15 to 20 cycles that these bugs need. The trace from reset therefore comes from the
 testbench.
 
+Review of the order proof
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The harness was reviewed for soundness by an engineer who had no part in it, on the
+revision before the frame queue moved to hrl_ram_fifo, with the same harness and RTL
+of hrl_emit_read. The same-cycle summary rules were found not to be circular. Every
+other rule was classed either as an input or constant constraint, a choice of a free
+slot constant, a RAM read-back rule, or a rule on state that rests on the argument
+above. Six faults were applied to copies of hrl_emit_read and the order prove task
+was run on each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - order proof
+     - emit unit testbench
+   * - the two hits of a reversed first side read in swapped order
+     - not proved, induction step fails at k_read_place
+     - not run
+   * - a cluster record sent before the words of the cluster's last hit
+     - not proved, induction step fails at inv_clusters and inv_items
+     - not run
+   * - the hit in slot 0 of the ID stack skipped on the first side after a wrap
+     - not proved, induction step fails at inv_k_first_state
+     - not run
+   * - a hit whose words run from payload segment 11 into segment 0 popped
+       without being sent
+     - not proved, induction step fails at inv_a_issued
+     - not run
+   * - ID stack reads stopped at the wrap to slot 0 on the second side, so emit
+       hangs
+     - proved (PASS)
+     - not run
+   * - a hit of at most seven words dropped when it starts right after the
+       previous hit of its cluster in the same segment
+     - proved (PASS)
+     - fails in seeds 1 to 3 (first mismatch at beat 158)
+
+The two faults that the proof misses show two limits of the harness:
+
+- Every check is a safety property. A watched hit leaves at most once and in order,
+  but nothing requires it to leave, so an emit that stops sending passes. That every
+  hit leaves is shown by the walk proof (release within 5n cycles), by the drain
+  measurement of every case and by the cycle watchdog of the testbenches, not by the
+  order proof.
+- The harness assumes that no unwatched hit lies within eight words after a watched
+  one, so a hit that starts right after a short watched hit, as every hit does in a
+  real payload, is outside the proof. Faults that depend on adjacent hits are caught
+  by the order checker in simulation only.
+
+The faults were caught by internal invariants in the induction step, and no failing
+trace from reset was found by the bounded engine, which stalls at about 17 cycles.
+A cover from reset in a copy of the harness reached both hits of a reversed first side
+at step 22 and the record of such a cluster at step 30.
+
 Other runs
 ----------
 
