@@ -131,8 +131,8 @@ rerun in full.
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the three deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
-| synthesis, F, full size | 68,238 cells, 104 macros, 213,192 um2, worst setup slack +408.1 ps | 2,083 ps at the slow corner | `make synth` |
-| synthesis, S, full size | 58,109 cells, 60 macros, 112,357 um2, worst setup slack +371.9 ps | 2,083 ps at the slow corner | `make synth` |
+| synthesis, F, full size | 68,320 cells, 104 macros, 213,206 um2, worst setup slack +407.5 ps (an APB read), +790.5 ps register to register, worst clock-gate enable +1,025.3 ps with ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S, full size | 58,370 cells, 60 macros, 112,360 um2, worst setup slack +409.9 ps, +638.4 ps register to register, worst clock-gate enable +1,089.3 ps with ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | power, F, slow corner, 480 MHz | 23.5 mW at 10% load, 69.2 mW at full load; macros 85.5% and 92.8% of it (13.4 mW of macro leakage) | printed | `make power` |
 | power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
 | layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after clock tree synthesis at WC worst setup slack +0.36 ps and hold +0.03 ps, after global routing +100.2 ps and +17.7 ps, no violation, 26 macro clock pins over the slew limit; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
@@ -318,8 +318,10 @@ must stay below 40,000.
 - The gate enables of the context RAMs and payload segments are deeper than
   before: a 3-bit row decode after the walk's address multiplexer for the
   hit and pointer tables, and the beat issue and segment adder of emit for
-  the payload. Their slack has not been measured, because `make synth` and
-  the layout have not run on this revision. At the formal size every RAM is
+  the payload. With ideal clocks after `make synth` the worst enable has
+  +1,025.3 ps (F) and +1,089.3 ps (S), which leaves room for a gate clock
+  that arrives earlier than the macro clock, but no layout has timed them
+  with a clock tree. At the formal size every RAM is
   flops without a gate, so the walk proof checks the walk's gate outputs
   (a_walk_bank_gate_exact) but not that each access meets an open gate,
   which the bound assertions check in simulation alone.
