@@ -81,6 +81,19 @@ set registers [all_registers]
 lassign [worst_paths -from $registers -to $registers] worst_r2r_slack r2r_lines
 set hold_slack [worst_slack_of [find_timing_paths -path_delay min -group_path_count 1]]
 
+# clock-gate enables, which after clock tree synthesis see the gate clock ahead of the macro clock
+set gate_enables {}
+foreach pin [get_pins -of_objects [get_cells -hierarchical *u_icg]] {
+  if {[get_property $pin lib_pin_name] eq "ENA"} {
+    lappend gate_enables $pin
+  }
+}
+if {[llength $gate_enables] == 0} {
+  error "no clock-gate enable pin found"
+}
+set gate_slack [worst_slack_of [find_timing_paths -path_delay max -to $gate_enables \
+  -group_path_count 1]]
+
 set summary [open $out_dir/summary.txt w]
 puts $summary "build $build, ASAP7 slow corner (RVT SS), clock clk 2083 ps, netlist after synthesis"
 puts $summary [format "synthesis wall time       %s s" $::env(HRL_SECONDS)]
@@ -92,6 +105,7 @@ puts $summary [format "total area                %.1f um2" [expr {$stdcell_area 
 puts $summary [format "worst setup slack         %s" $worst_slack]
 puts $summary [format "worst setup slack r2r     %s" $worst_r2r_slack]
 puts $summary [format "total negative slack      %.1f ps" [total_negative_slack -max]]
+puts $summary [format "worst gate enable slack   %s, %d enables" $gate_slack [llength $gate_enables]]
 puts $summary [format "worst hold slack (ideal)  %s" $hold_slack]
 puts $summary [format "reset data endpoints      %d, not timed before placement" $reset_data_ends]
 puts $summary ""
