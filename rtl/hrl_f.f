@@ -13,6 +13,7 @@ rtl/hrl_idstore.sv
 rtl/hrl_pend_enc.sv
 rtl/hrl_pend.sv
 rtl/hrl_walk.sv
+rtl/hrl_loop.sv
 rtl/hrl_emit_fifo.sv
 rtl/hrl_emit_div.sv
 rtl/hrl_emit_stack.sv

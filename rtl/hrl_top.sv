@@ -74,23 +74,12 @@ module hrl_top
   logic [HIT_W-1:0] ingest_pend_set_hit;
   cell_t store_cell_rdata[NUM_CTX][NUM_BANKS];
 
-  // walk, pend, store and hitbuf
-  logic walk_store_cell_ctx;
-  logic [NUM_BANKS-1:0] walk_store_cell_en;
-  logic [NUM_BANKS-1:0] walk_store_cell_we;
-  logic [CELL_ADDR_W-1:0] walk_store_cell_addr[NUM_BANKS];
+  // walk and hitbuf
   logic walk_store_row_en;
   logic walk_store_row_ctx;
   logic [HIT_W-1:0] walk_store_row_addr;
   logic [NUM_CTX-1:0] walk_store_row_sel;
-  bank_gate_t walk_store_bank_gate;
-  hit_row_t store_walk_row_rdata;
   payload_ptr_t hitbuf_walk_ptr_rdata;
-  logic [NUM_CTX-1:0] walk_pend_clear_en;
-  logic [HIT_W-1:0] walk_pend_clear_hit;
-  logic [MAX_HITS-1:0] pend_walk_pending[NUM_CTX];
-  logic [NUM_CTX-1:0] pend_walk_cand_valid;
-  logic [HIT_W-1:0] pend_walk_cand[NUM_CTX];
 
   // ctl, store and pend
   logic store_ctl_init_busy;
@@ -173,10 +162,25 @@ module hrl_top
       .store_cell_rdata           (store_cell_rdata)
   );
 
-  // cell banks and hit tables
-  hrl_idstore u_idstore (
+  // walk, cell banks, hit tables and pending registers
+  hrl_loop #(
+      .BUILD(BUILD)
+  ) u_loop (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
+      .ctl_pend_gate_en       (ctl_pend_gate_en),
+      .ctl_pend_clear_all     (ctl_pend_clear_all),
+      .ctl_store_scrub_start  (ctl_store_scrub_start),
+      .ctl_store_scrub_ctx    (ctl_store_scrub_ctx),
+      .ctl_store_scrub_hits   (ctl_store_scrub_hits),
+      .store_ctl_scrub_done   (store_ctl_scrub_done),
+      .store_ctl_init_busy    (store_ctl_init_busy),
+      .ctl_walk_frame_valid   (ctl_walk_frame_valid),
+      .ctl_walk_frame         (ctl_walk_frame),
+      .walk_ctl_frame_take    (walk_ctl_frame_take),
+      .walk_ctl_release       (walk_ctl_release),
+      .walk_ctl_release_ctx   (walk_ctl_release_ctx),
+      .walk_ctl_active        (walk_ctl_active),
       .ingest_store_cell_en   (ingest_store_cell_en),
       .ingest_store_cell_we   (ingest_store_cell_we),
       .ingest_store_cell_ctx  (ingest_store_cell_ctx),
@@ -187,41 +191,21 @@ module hrl_top
       .ingest_store_row_ctx   (ingest_store_row_ctx),
       .ingest_store_row_addr  (ingest_store_row_addr),
       .ingest_store_row_wdata (ingest_store_row_wdata),
-      .walk_store_cell_ctx    (walk_store_cell_ctx),
-      .walk_store_cell_en     (walk_store_cell_en),
-      .walk_store_cell_we     (walk_store_cell_we),
-      .walk_store_cell_addr   (walk_store_cell_addr),
+      .ingest_pend_set_en     (ingest_pend_set_en),
+      .ingest_store_bank_gate (ingest_store_bank_gate),
+      .ingest_pend_set_hit    (ingest_pend_set_hit),
+      .store_cell_rdata       (store_cell_rdata),
       .walk_store_row_en      (walk_store_row_en),
       .walk_store_row_ctx     (walk_store_row_ctx),
       .walk_store_row_addr    (walk_store_row_addr),
       .walk_store_row_sel     (walk_store_row_sel),
-      .store_cell_rdata       (store_cell_rdata),
-      .store_walk_row_rdata   (store_walk_row_rdata),
-      .ctl_store_scrub_start  (ctl_store_scrub_start),
-      .ctl_store_scrub_ctx    (ctl_store_scrub_ctx),
-      .ctl_store_scrub_hits   (ctl_store_scrub_hits),
-      .store_ctl_scrub_done   (store_ctl_scrub_done),
-      .store_ctl_init_busy    (store_ctl_init_busy),
-      .ingest_store_bank_gate (ingest_store_bank_gate),
-      .walk_store_bank_gate   (walk_store_bank_gate)
+      .hitbuf_walk_ptr_rdata  (hitbuf_walk_ptr_rdata),
+      .walk_emit_frame_start  (walk_emit_frame_start),
+      .walk_emit_frame        (walk_emit_frame),
+      .walk_emit_hit_valid    (walk_emit_hit_valid),
+      .walk_emit_hit          (walk_emit_hit),
+      .walk_emit_frame_end    (walk_emit_frame_end)
   );
-
-  // pending registers, one per context
-  for (genvar x = 0; x < NUM_CTX; x++) begin : g_pend
-    hrl_pend u_pend (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .ctl_pend_gate_en    (ctl_pend_gate_en[x]),
-        .ctl_pend_clear_all  (ctl_pend_clear_all[x]),
-        .ingest_pend_set_en  (ingest_pend_set_en[x]),
-        .ingest_pend_set_hit (ingest_pend_set_hit),
-        .walk_pend_clear_en  (walk_pend_clear_en[x]),
-        .walk_pend_clear_hit (walk_pend_clear_hit),
-        .pend_walk_pending   (pend_walk_pending[x]),
-        .pend_walk_cand_valid(pend_walk_cand_valid[x]),
-        .pend_walk_cand      (pend_walk_cand[x])
-    );
-  end
 
   // payload segments and pointer tables
   if (BUILD == BUILD_F) begin : g_hitbuf
@@ -246,7 +230,7 @@ module hrl_top
     );
   end else begin : g_no_hitbuf
     // verilator lint_off UNUSEDSIGNAL
-    // the S build has no payload, so the payload writes and reads go nowhere
+    // the S build has no payload or pointer tables, so their accesses go nowhere
     logic payload_unused;
     // verilator lint_on UNUSEDSIGNAL
 
@@ -258,48 +242,16 @@ module hrl_top
             ingest_hitbuf_word_en,
             ingest_hitbuf_word_addr,
             ingest_hitbuf_word_wdata,
+            walk_store_row_en,
+            walk_store_row_ctx,
+            walk_store_row_addr,
+            walk_store_row_sel,
             emit_hitbuf_word_en,
             emit_hitbuf_word_addr
         };
     assign hitbuf_walk_ptr_rdata = '0;
     assign hitbuf_emit_word_rdata = '0;
   end
-
-  // walk
-  hrl_walk #(
-      .BUILD(BUILD)
-  ) u_walk (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .ctl_walk_frame_valid (ctl_walk_frame_valid),
-      .ctl_walk_frame       (ctl_walk_frame),
-      .walk_ctl_frame_take  (walk_ctl_frame_take),
-      .walk_ctl_release     (walk_ctl_release),
-      .walk_ctl_release_ctx (walk_ctl_release_ctx),
-      .walk_ctl_active      (walk_ctl_active),
-      .store_cell_rdata     (store_cell_rdata),
-      .store_walk_row_rdata (store_walk_row_rdata),
-      .hitbuf_walk_ptr_rdata(hitbuf_walk_ptr_rdata),
-      .walk_store_cell_ctx  (walk_store_cell_ctx),
-      .walk_store_cell_en   (walk_store_cell_en),
-      .walk_store_cell_we   (walk_store_cell_we),
-      .walk_store_cell_addr (walk_store_cell_addr),
-      .walk_store_row_en    (walk_store_row_en),
-      .walk_store_row_ctx   (walk_store_row_ctx),
-      .walk_store_row_addr  (walk_store_row_addr),
-      .walk_store_row_sel   (walk_store_row_sel),
-      .walk_store_bank_gate (walk_store_bank_gate),
-      .walk_pend_clear_en   (walk_pend_clear_en),
-      .walk_pend_clear_hit  (walk_pend_clear_hit),
-      .pend_walk_pending    (pend_walk_pending),
-      .pend_walk_cand_valid (pend_walk_cand_valid),
-      .pend_walk_cand       (pend_walk_cand),
-      .walk_emit_frame_start(walk_emit_frame_start),
-      .walk_emit_frame      (walk_emit_frame),
-      .walk_emit_hit_valid  (walk_emit_hit_valid),
-      .walk_emit_hit        (walk_emit_hit),
-      .walk_emit_frame_end  (walk_emit_frame_end)
-  );
 
   // emit
   hrl_emit #(

@@ -23,8 +23,8 @@ flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 results = $(SYN_ROOT)/$(1)/results/asap7/hrl_$(call lower,$(1))/base
 
-# A layout run is a build at the reduced size or, named F_loop, the loop partition of a build at
-# full size. Both take the build's own config and SDC.
+# A layout run is a build at the reduced size or, named F_loop, the loop partition (hrl_loop) of a
+# build at full size. Both take the build's own config and SDC.
 run_build = $(firstword $(subst _, ,$(1)))
 pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(call run_build,$(1))).mk \

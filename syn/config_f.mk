@@ -10,9 +10,8 @@ export VERILOG_FILES = $(addprefix $(HRL_ROOT)/,$(filter %.sv,$(file < $(HRL_ROO
 
 # the loop partition is laid out on its own at full size
 ifeq ($(HRL_UNIT),loop)
-export DESIGN_NAME = hrl_loop_partition
+export DESIGN_NAME = hrl_loop
 export DESIGN_NICKNAME = hrl_f_loop
-export VERILOG_FILES += $(HRL_ROOT)/syn/hrl_loop_partition.sv
 else ifneq ($(HRL_UNIT),top)
 $(error HRL_UNIT must be top or loop)
 endif

@@ -7,7 +7,7 @@ set port_load_ff 2.0
 create_clock -name clk -period $clk_period [get_ports clk]
 set data_inputs [all_inputs -no_clocks]
 
-if {[current_design] ne "hrl_loop_partition"} {
+if {[current_design] ne "hrl_loop"} {
   # The parent balances its clock tree against the insertion delay of this block, so port delays
   # are taken from the clock at the reset synchronizer, a register of the tree like any other.
   set io_reference [lindex [get_pins u_reset_sync.*/CLK] 0]

@@ -35,8 +35,8 @@ module hrl_power_checker
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-      assign bank_en[ctx][bank] = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.en;
-      assign bank_we[ctx][bank] = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.we;
+      assign bank_en[ctx][bank] = u_loop.u_idstore.g_ctx[ctx].g_bank[bank].u_bank.en;
+      assign bank_we[ctx][bank] = u_loop.u_idstore.g_ctx[ctx].g_bank[bank].u_bank.we;
     end
   end
 
@@ -68,51 +68,55 @@ module hrl_power_checker
 
   // pend and encoder, behind the clock gate of each context
   task automatic add_pend(inout int unsigned flops, inout int unsigned loaded);
-    for (int unsigned group = 0; group < $bits(g_pend[0].u_pend.group_load_s0); group++) begin
-      add(flops, loaded, $bits(g_pend[0].u_pend.pend_s1[0]),
-          g_pend[0].u_pend.ctl_pend_gate_en && g_pend[0].u_pend.group_load_s0[group]);
-      add(flops, loaded, $bits(g_pend[1].u_pend.pend_s1[0]),
-          g_pend[1].u_pend.ctl_pend_gate_en && g_pend[1].u_pend.group_load_s0[group]);
-      add(flops, loaded, $bits(g_pend[0].u_pend.u_enc.level1_s2[0]),
-          g_pend[0].u_pend.ctl_pend_gate_en && g_pend[0].u_pend.u_enc.group_changed_s1[group]);
-      add(flops, loaded, $bits(g_pend[1].u_pend.u_enc.level1_s2[0]),
-          g_pend[1].u_pend.ctl_pend_gate_en && g_pend[1].u_pend.u_enc.group_changed_s1[group]);
+    for (
+        int unsigned group = 0; group < $bits(u_loop.g_pend[0].u_pend.group_load_s0); group++
+    ) begin
+      add(flops, loaded, $bits(u_loop.g_pend[0].u_pend.pend_s1[0]),
+          u_loop.g_pend[0].u_pend.ctl_pend_gate_en && u_loop.g_pend[0].u_pend.group_load_s0[group]);
+      add(flops, loaded, $bits(u_loop.g_pend[1].u_pend.pend_s1[0]),
+          u_loop.g_pend[1].u_pend.ctl_pend_gate_en && u_loop.g_pend[1].u_pend.group_load_s0[group]);
+      add(flops, loaded, $bits(u_loop.g_pend[0].u_pend.u_enc.level1_s2[0]),
+          u_loop.g_pend[0].u_pend.ctl_pend_gate_en
+          && u_loop.g_pend[0].u_pend.u_enc.group_changed_s1[group]);
+      add(flops, loaded, $bits(u_loop.g_pend[1].u_pend.u_enc.level1_s2[0]),
+          u_loop.g_pend[1].u_pend.ctl_pend_gate_en
+          && u_loop.g_pend[1].u_pend.u_enc.group_changed_s1[group]);
     end
-    add(flops, loaded, $bits(g_pend[0].u_pend.u_enc.group_changed_s1) + $bits(
-        g_pend[0].u_pend.u_enc.level1_load_s2), g_pend[0].u_pend.ctl_pend_gate_en);
-    add(flops, loaded, $bits(g_pend[1].u_pend.u_enc.group_changed_s1) + $bits(
-        g_pend[1].u_pend.u_enc.level1_load_s2), g_pend[1].u_pend.ctl_pend_gate_en);
-    add(flops, loaded, $bits(g_pend[0].u_pend.u_enc.level2_s3),
-        g_pend[0].u_pend.ctl_pend_gate_en && g_pend[0].u_pend.u_enc.level1_load_s2);
-    add(flops, loaded, $bits(g_pend[1].u_pend.u_enc.level2_s3),
-        g_pend[1].u_pend.ctl_pend_gate_en && g_pend[1].u_pend.u_enc.level1_load_s2);
+    add(flops, loaded, $bits(u_loop.g_pend[0].u_pend.u_enc.group_changed_s1) + $bits(
+        u_loop.g_pend[0].u_pend.u_enc.level1_load_s2), u_loop.g_pend[0].u_pend.ctl_pend_gate_en);
+    add(flops, loaded, $bits(u_loop.g_pend[1].u_pend.u_enc.group_changed_s1) + $bits(
+        u_loop.g_pend[1].u_pend.u_enc.level1_load_s2), u_loop.g_pend[1].u_pend.ctl_pend_gate_en);
+    add(flops, loaded, $bits(u_loop.g_pend[0].u_pend.u_enc.level2_s3),
+        u_loop.g_pend[0].u_pend.ctl_pend_gate_en && u_loop.g_pend[0].u_pend.u_enc.level1_load_s2);
+    add(flops, loaded, $bits(u_loop.g_pend[1].u_pend.u_enc.level2_s3),
+        u_loop.g_pend[1].u_pend.ctl_pend_gate_en && u_loop.g_pend[1].u_pend.u_enc.level1_load_s2);
   endtask
 
   // cell banks, hit tables, init and scrub
   task automatic add_idstore(inout int unsigned flops, inout int unsigned loaded);
     int unsigned bank_flag_bits;
     int unsigned bank_read_bits;
-    bank_flag_bits = $bits(u_idstore.g_ctx[0].g_bank[0].u_bank.g_macro.read_s1);
-    bank_read_bits = $bits(u_idstore.g_ctx[0].g_bank[0].u_bank.g_macro.row_sel_s1) +
-        $bits(u_idstore.g_ctx[0].g_bank[0].u_bank.g_macro.rdata_hold_s1);
+    bank_flag_bits = $bits(u_loop.u_idstore.g_ctx[0].g_bank[0].u_bank.g_macro.read_s1);
+    bank_read_bits = $bits(u_loop.u_idstore.g_ctx[0].g_bank[0].u_bank.g_macro.row_sel_s1) +
+        $bits(u_loop.u_idstore.g_ctx[0].g_bank[0].u_bank.g_macro.rdata_hold_s1);
 
-    add(flops, loaded, $bits(u_idstore.init_busy_s1), 1'b1);
-    add(flops, loaded, $bits(u_idstore.init_write_s1),
-        u_idstore.init_write_s1 != u_idstore.init_busy_s1);
-    add(flops, loaded, $bits(u_idstore.init_addr_s1), u_idstore.init_write_s1);
-    add(flops, loaded, $bits(u_idstore.walk_row_ctx_s1), u_idstore.walk_store_row_en);
+    add(flops, loaded, $bits(u_loop.u_idstore.init_busy_s1), 1'b1);
+    add(flops, loaded, $bits(u_loop.u_idstore.init_write_s1),
+        u_loop.u_idstore.init_write_s1 != u_loop.u_idstore.init_busy_s1);
+    add(flops, loaded, $bits(u_loop.u_idstore.init_addr_s1), u_loop.u_idstore.init_write_s1);
+    add(flops, loaded, $bits(u_loop.u_idstore.walk_row_ctx_s1), u_loop.u_idstore.walk_store_row_en);
 
     // scrub
-    add(flops, loaded, $bits(u_idstore.u_scrub.read_active_s1) + $bits(
-        u_idstore.u_scrub.row_valid_s2) + $bits(u_idstore.u_scrub.row_last_s2) + $bits(
-        u_idstore.u_scrub.clear_s3) + $bits(u_idstore.u_scrub.clear_last_s3) + $bits(
-        u_idstore.u_scrub.done_s4), 1'b1);
-    add(flops, loaded, $bits(u_idstore.u_scrub.ctx_s1) + $bits(u_idstore.u_scrub.last_row_s1),
-        u_idstore.u_scrub.ctl_store_scrub_start);
-    add(flops, loaded, $bits(u_idstore.u_scrub.row_s1),
-        u_idstore.u_scrub.ctl_store_scrub_start || u_idstore.u_scrub.read_active_s1);
-    add(flops, loaded, $bits(u_idstore.u_scrub.clear_bank_s3) + $bits(
-        u_idstore.u_scrub.clear_addr_s3), u_idstore.u_scrub.row_valid_s2);
+    add(flops, loaded, $bits(u_loop.u_idstore.u_scrub.read_active_s1) + $bits(
+        u_loop.u_idstore.u_scrub.row_valid_s2) + $bits(u_loop.u_idstore.u_scrub.row_last_s2
+        ) + $bits(u_loop.u_idstore.u_scrub.clear_s3) + $bits(u_loop.u_idstore.u_scrub.clear_last_s3
+        ) + $bits(u_loop.u_idstore.u_scrub.done_s4), 1'b1);
+    add(flops, loaded, $bits(u_loop.u_idstore.u_scrub.ctx_s1) + $bits(
+        u_loop.u_idstore.u_scrub.last_row_s1), u_loop.u_idstore.u_scrub.ctl_store_scrub_start);
+    add(flops, loaded, $bits(u_loop.u_idstore.u_scrub.row_s1),
+        u_loop.u_idstore.u_scrub.ctl_store_scrub_start || u_loop.u_idstore.u_scrub.read_active_s1);
+    add(flops, loaded, $bits(u_loop.u_idstore.u_scrub.clear_bank_s3) + $bits(
+        u_loop.u_idstore.u_scrub.clear_addr_s3), u_loop.u_idstore.u_scrub.row_valid_s2);
 
     // RAMs
     for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -121,14 +125,14 @@ module hrl_power_checker
                 bank_we[ctx][bank]);
       end
     end
-    add_ram(flops, loaded, $bits(u_idstore.g_ctx[0].u_hit_table.g_macro.read_s1), $bits(
-            u_idstore.g_ctx[0].u_hit_table.g_macro.row_sel_s1) + $bits(
-            u_idstore.g_ctx[0].u_hit_table.g_macro.rdata_hold_s1),
-            u_idstore.g_ctx[0].u_hit_table.en, u_idstore.g_ctx[0].u_hit_table.we);
-    add_ram(flops, loaded, $bits(u_idstore.g_ctx[1].u_hit_table.g_macro.read_s1), $bits(
-            u_idstore.g_ctx[1].u_hit_table.g_macro.row_sel_s1) + $bits(
-            u_idstore.g_ctx[1].u_hit_table.g_macro.rdata_hold_s1),
-            u_idstore.g_ctx[1].u_hit_table.en, u_idstore.g_ctx[1].u_hit_table.we);
+    add_ram(flops, loaded, $bits(u_loop.u_idstore.g_ctx[0].u_hit_table.g_macro.read_s1), $bits(
+            u_loop.u_idstore.g_ctx[0].u_hit_table.g_macro.row_sel_s1) + $bits(
+            u_loop.u_idstore.g_ctx[0].u_hit_table.g_macro.rdata_hold_s1),
+            u_loop.u_idstore.g_ctx[0].u_hit_table.en, u_loop.u_idstore.g_ctx[0].u_hit_table.we);
+    add_ram(flops, loaded, $bits(u_loop.u_idstore.g_ctx[1].u_hit_table.g_macro.read_s1), $bits(
+            u_loop.u_idstore.g_ctx[1].u_hit_table.g_macro.row_sel_s1) + $bits(
+            u_loop.u_idstore.g_ctx[1].u_hit_table.g_macro.rdata_hold_s1),
+            u_loop.u_idstore.g_ctx[1].u_hit_table.en, u_loop.u_idstore.g_ctx[1].u_hit_table.we);
   endtask
 
   // parse, commit queue and commit
@@ -214,28 +218,34 @@ module hrl_power_checker
 
   // walk
   task automatic add_walk(inout int unsigned flops, inout int unsigned loaded);
-    add(flops, loaded, $bits(u_walk.up_cell_s2), u_walk.slot_access && u_walk.phase_c1);
-    add(flops, loaded, $bits(u_walk.frame_last_s2), u_walk.phase_c1);
-    add(flops, loaded, $bits(u_walk.neighbor_found_s3) + $bits(u_walk.return_ok_s3),
-        u_walk.phase_c2);
-    add(flops, loaded, $bits(u_walk.bank_gate_s0),
-        u_walk.slot_load || u_walk.phase_c0 || u_walk.phase_c1);
-    add(flops, loaded, $bits(u_walk.neighbor_cell_s3), u_walk.phase_c2);
-    add(flops, loaded, $bits(u_walk.return_cell_s3), u_walk.phase_c2 && u_walk.slot_busy);
-    add(flops, loaded, $bits(u_walk.return_valid_s3),
-        u_walk.phase_c2 && u_walk.slot_busy && u_walk.slot_hit_s0.entry);
-    add(flops, loaded, $bits(u_walk.visited_s1), u_walk.slot_busy && u_walk.phase_c0);
-    add(flops, loaded, $bits(u_walk.next_kind_s4) + $bits(u_walk.frame_done_s4) + $bits(
-        u_walk.next_s4), u_walk.idle_start || u_walk.phase_c3);
-    add(flops, loaded, $bits(u_walk.hit_valid_s4), 1'b1);
-    add(flops, loaded, $bits(u_walk.hit_s4), u_walk.phase_c3 && u_walk.slot_valid_s0);
-    add(flops, loaded, $bits(u_walk.slot_valid_s0) + $bits(u_walk.slot_hit_s0), u_walk.slot_load);
-    add(flops, loaded, $bits(u_walk.state) + $bits(u_walk.phase) + $bits(u_walk.active_s0), 1'b1);
-    add(flops, loaded, $bits(u_walk.frame_s0), u_walk.frame_take);
-    add(flops, loaded, $bits(u_walk.take_s0) + $bits(u_walk.release_s0) + $bits(u_walk.frame_end_s0
-        ) + $bits(u_walk.frame_start_s1), 1'b1);
-    add(flops, loaded, $bits(u_walk.release_ctx_s0),
-        u_walk.idle_pass || (u_walk.phase_c4 && u_walk.frame_done_s4));
+    add(flops, loaded, $bits(u_loop.u_walk.up_cell_s2),
+        u_loop.u_walk.slot_access && u_loop.u_walk.phase_c1);
+    add(flops, loaded, $bits(u_loop.u_walk.frame_last_s2), u_loop.u_walk.phase_c1);
+    add(flops, loaded, $bits(u_loop.u_walk.neighbor_found_s3) + $bits(u_loop.u_walk.return_ok_s3),
+        u_loop.u_walk.phase_c2);
+    add(flops, loaded, $bits(u_loop.u_walk.bank_gate_s0),
+        u_loop.u_walk.slot_load || u_loop.u_walk.phase_c0 || u_loop.u_walk.phase_c1);
+    add(flops, loaded, $bits(u_loop.u_walk.neighbor_cell_s3), u_loop.u_walk.phase_c2);
+    add(flops, loaded, $bits(u_loop.u_walk.return_cell_s3),
+        u_loop.u_walk.phase_c2 && u_loop.u_walk.slot_busy);
+    add(flops, loaded, $bits(u_loop.u_walk.return_valid_s3),
+        u_loop.u_walk.phase_c2 && u_loop.u_walk.slot_busy && u_loop.u_walk.slot_hit_s0.entry);
+    add(flops, loaded, $bits(u_loop.u_walk.visited_s1),
+        u_loop.u_walk.slot_busy && u_loop.u_walk.phase_c0);
+    add(flops, loaded, $bits(u_loop.u_walk.next_kind_s4) + $bits(u_loop.u_walk.frame_done_s4
+        ) + $bits(u_loop.u_walk.next_s4), u_loop.u_walk.idle_start || u_loop.u_walk.phase_c3);
+    add(flops, loaded, $bits(u_loop.u_walk.hit_valid_s4), 1'b1);
+    add(flops, loaded, $bits(u_loop.u_walk.hit_s4),
+        u_loop.u_walk.phase_c3 && u_loop.u_walk.slot_valid_s0);
+    add(flops, loaded, $bits(u_loop.u_walk.slot_valid_s0) + $bits(u_loop.u_walk.slot_hit_s0),
+        u_loop.u_walk.slot_load);
+    add(flops, loaded, $bits(u_loop.u_walk.state) + $bits(u_loop.u_walk.phase) + $bits(
+        u_loop.u_walk.active_s0), 1'b1);
+    add(flops, loaded, $bits(u_loop.u_walk.frame_s0), u_loop.u_walk.frame_take);
+    add(flops, loaded, $bits(u_loop.u_walk.take_s0) + $bits(u_loop.u_walk.release_s0) + $bits(
+        u_loop.u_walk.frame_end_s0) + $bits(u_loop.u_walk.frame_start_s1), 1'b1);
+    add(flops, loaded, $bits(u_loop.u_walk.release_ctx_s0),
+        u_loop.u_walk.idle_pass || (u_loop.u_walk.phase_c4 && u_loop.u_walk.frame_done_s4));
   endtask
 
   // walk side of emit, frame queue, divider and emitter
@@ -412,8 +422,8 @@ module hrl_power_checker
         walk_frame_accesses = 0;
         walk_frame_hits = 0;
       end
-      fill_frame_accesses += longint'($countones(u_idstore.fill_cell_req));
-      walk_frame_accesses += longint'($countones(u_idstore.walk_cell_req));
+      fill_frame_accesses += longint'($countones(u_loop.u_idstore.fill_cell_req));
+      walk_frame_accesses += longint'($countones(u_loop.u_idstore.walk_cell_req));
       fill_frame_hits += longint'(ingest_store_row_en);
       walk_frame_hits += longint'(walk_pend_clear_en != '0);
       if (ingest_ctl_fill_done) begin
@@ -572,5 +582,5 @@ bind hrl_top hrl_power_checker #(
     .ingest_store_row_en (ingest_store_row_en),
     .ingest_ctl_fill_done(ingest_ctl_fill_done),
     .walk_ctl_release    (walk_ctl_release),
-    .walk_pend_clear_en  (walk_pend_clear_en)
+    .walk_pend_clear_en  (u_loop.walk_pend_clear_en)
 );

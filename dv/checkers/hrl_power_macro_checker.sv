@@ -153,7 +153,8 @@ module hrl_power_macro_checker
       for (genvar row = 0; row < CELL_ROWS; row++) begin : g_row
         logic bank_gclk;
 
-        assign bank_gclk = u_idstore.g_ctx[ctx].g_bank[bank].u_bank.g_macro.g_row[row].row_gclk;
+        assign bank_gclk =
+            u_loop.u_idstore.g_ctx[ctx].g_bank[bank].u_bank.g_macro.g_row[row].row_gclk;
 
         a_idle_ctx_bank_unclocked :
         assert property (@(posedge bank_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);
@@ -172,7 +173,7 @@ module hrl_power_macro_checker
     for (genvar row = 0; row < TABLE_ROWS; row++) begin : g_table_row
       logic table_gclk;
 
-      assign table_gclk = u_idstore.g_ctx[ctx].u_hit_table.g_macro.g_row[row].row_gclk;
+      assign table_gclk = u_loop.u_idstore.g_ctx[ctx].u_hit_table.g_macro.g_row[row].row_gclk;
 
       a_idle_ctx_table_unclocked :
       assert property (@(posedge table_gclk) disable iff (!rst_sync_n) !ctx_idle[ctx]);

@@ -1,4 +1,4 @@
-module hrl_loop_partition
+module hrl_loop
   import hrl_pkg::*;
 #(
 `ifdef HRL_BUILD_S
