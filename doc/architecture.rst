@@ -82,6 +82,36 @@ Units
        return, scrub requests, clock gate enables, drain measurement, APB4
        registers and counters
 
+The units of the walk loop are grouped in ``hrl_loop``, so that the loop can
+be laid out on its own (see Loop partition). ``hrl_top`` holds the following
+instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - module
+     - contains
+   * - ``u_reset_sync``
+     - hrl_reset_sync
+     -
+   * - ``u_ingest``
+     - hrl_ingest
+     - parse, commit queue and commit
+   * - ``g_hitbuf.u_hitbuf`` (F)
+     - hrl_hitbuf
+     - payload segments and pointer tables
+   * - ``u_loop``
+     - hrl_loop
+     - ``u_idstore`` (hrl_idstore), ``g_pend[0].u_pend`` and
+       ``g_pend[1].u_pend`` (hrl_pend), ``u_walk`` (hrl_walk)
+   * - ``u_emit``
+     - hrl_emit
+     - rings, frame queue, divider and output stream
+   * - ``u_ctl``
+     - hrl_ctl
+     - sequencing and registers
+
 RAMs, clock gates and the reset synchronizer sit behind ``hrl_ram_sp``,
 ``hrl_clkgate`` and ``hrl_reset_sync``. The commit queue of ingest and the
 frame queue of emit are both instances of ``hrl_ram_fifo``.
@@ -634,14 +664,14 @@ Full size (default defines):
      - macros
      - macro area (um2)
      - bits used
-   * - ``u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
+   * - ``u_loop.u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
      - 2,048 x 11
      - fakeram7_2048x39
      - 1 x 1
      - 16
      - 54,192
      - 28.2%
-   * - ``u_idstore.g_ctx[*].u_hit_table`` (2)
+   * - ``u_loop.u_idstore.g_ctx[*].u_hit_table`` (2)
      - 1,024 x 52
      - fakeram7_128x64
      - 8 x 1
@@ -724,14 +754,14 @@ Layout size (``HRL_LAYOUT``, 128 hits a frame):
      - macros
      - macro area (um2)
      - bits used
-   * - ``u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
+   * - ``u_loop.u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
      - 2,048 x 8
      - fakeram7_2048x39
      - 1 x 1
      - 16
      - 54,192
      - 20.5%
-   * - ``u_idstore.g_ctx[*].u_hit_table`` (2)
+   * - ``u_loop.u_idstore.g_ctx[*].u_hit_table`` (2)
      - 128 x 52
      - fakeram7_128x64
      - 1 x 1
@@ -958,14 +988,13 @@ Loop partition
 
 The loop that limits the walk runs from a cell bank read through the
 neighbor choice and the pending register's encoder to the next bank access.
-``hrl_loop_partition`` (``syn/hrl_loop_partition.sv``) holds the units of
-that loop, ``u_idstore``, ``g_pend[0]``, ``g_pend[1]`` and ``u_walk``,
-connected as in ``hrl_top`` and under the same instance names, so that the
-loop can be laid out on its own at full size while the block is laid out at
-128 hits a frame. Only the layout uses it. ``hrl_top`` does not instantiate
-it, because the testbench and the bound checkers reach these units by their
-paths in ``hrl_top``. A change to the connections of these units in
-``hrl_top`` must be made in the partition as well.
+``hrl_loop`` (``rtl/hrl_loop.sv``) holds the units of that loop,
+``u_idstore``, ``g_pend[0]``, ``g_pend[1]`` and ``u_walk``, and ``hrl_top``
+instantiates it as ``u_loop``. The block is laid out at 128 hits a frame,
+and the loop is laid out on its own at full size with ``hrl_loop`` as the
+top module, from the same RTL. Laid out alone, the loop keeps the 10
+hit-number flops of walk_emit_hit, which synthesis of ``hrl_top`` removes
+because emit does not read them.
 
 The ports are timed against the clock pin of the flop that drives
 walk_ctl_active, which stands in for the reset synchronizer of the block as
@@ -1001,7 +1030,7 @@ partition, and it chooses between them by the name of the top module.
      - clock gate enable
      - decoded from the context state and reset flops of hrl_ctl
      - 60%
-   * - ctl_store_gate_en
+   * - ingest_store_bank_gate
      - in
      - clock gate enables
      - flop of hrl_ctl ORed with the commit request decoded in ingest
@@ -1041,7 +1070,8 @@ partition, and it chooses between them by the name of the top module.
      - flops
      - logic of hrl_emit
      - 60%
-   * - walk_store_row_en, walk_store_row_ctx, walk_store_row_addr
+   * - walk_store_row_en, walk_store_row_ctx, walk_store_row_addr,
+       walk_store_row_sel
      - out
      - walk logic
      - row decode of the pointer table (F), as for the hit table inside

@@ -219,13 +219,14 @@ unknown bit of an output that the specification defines in that cycle.
 
 A third run, F_loop, lays out the critical loop of F alone at full size
 (1,024 hits, 256 channels, 64 bins): the walk, both contexts' cell banks and
-hit tables, and both pending registers with their encoders, held by the
-partition module `hrl_loop_partition` in `syn/`. It is built from the same
-config and SDC as F, with `HRL_UNIT=loop`. Its ports are timed against the
-clock pin of the flop that drives walk_ctl_active, with 20% or 60% of the
-period left to the neighboring unit depending on the logic it has between
-the port and its flops, and 0 as the minimum delay (Horley-TCE architecture,
-Loop partition). `make -C syn pnr-F_loop PNR_STEP=floorplan` stops the run
+hit tables, and both pending registers with their encoders. These are the
+units of `hrl_loop` (instance u_loop of hrl_top), which the run takes as its
+top module. It is built from the same config and SDC as F, with
+`HRL_UNIT=loop`. Its ports are timed against the clock pin of the flop that
+drives walk_ctl_active, with 20% or 60% of the period left to the
+neighboring unit depending on the logic it has between the port and its
+flops, and 0 as the minimum delay (Horley-TCE architecture, Loop
+partition). `make -C syn pnr-F_loop PNR_STEP=floorplan` stops the run
 after the floorplan. The full-size RAMs outside the loop (commit queue,
 rings, frame queue, payload and pointer tables) are timed only by
 `make synth`, with ideal clocks.
@@ -297,11 +298,6 @@ must stay below 40,000.
   synthesized and floorplanned only. Placement and routing have not run,
   because only one layout may run at a time on the shared machine, so no
   routed layout times the 1,024-bit pending registers and encoders yet.
-- `hrl_loop_partition` repeats the connections of hrl_walk, hrl_idstore and
-  both hrl_pend in hrl_top by hand, because the testbench and the bound
-  checkers reach these units by their paths in hrl_top. No check compares
-  the two. The partition also keeps the 10 hit-number flops of
-  walk_emit_hit, which hrl_top drops because emit does not read them.
 - The port budgets of the loop partition are set by class (20% or 60% of the
   period outside) from the logic each neighbor has between the port and its
   flops. They are not taken from a timed layout of the neighbors.
