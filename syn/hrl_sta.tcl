@@ -21,9 +21,13 @@ set cell_count 0
 set macro_count 0
 set stdcell_area 0.0
 set macro_area 0.0
+set flop_count 0
 foreach inst [get_cells -hierarchical *] {
   set lib_cell [get_property $inst liberty_cell]
   set area [get_property $lib_cell area]
+  if {[string match *DFF* [get_property $inst ref_name]]} {
+    incr flop_count
+  }
   if {[string match fakeram* [get_property $inst ref_name]]} {
     incr macro_count
     set macro_area [expr {$macro_area + $area}]
@@ -98,6 +102,7 @@ set summary [open $out_dir/summary.txt w]
 puts $summary "build $build, ASAP7 slow corner (RVT SS), clock clk 2083 ps, netlist after synthesis"
 puts $summary [format "synthesis wall time       %s s" $::env(HRL_SECONDS)]
 puts $summary [format "standard cells            %d" $cell_count]
+puts $summary [format "flops                     %d" $flop_count]
 puts $summary [format "macros                    %d" $macro_count]
 puts $summary [format "standard cell area        %.1f um2" $stdcell_area]
 puts $summary [format "macro area                %.1f um2" $macro_area]

@@ -171,7 +171,7 @@ and alternating sizes.
 The enabled-flop fraction is counted by the bound power checker from the flop
 enables and clock gates themselves, over every register bit that the RTL
 declares: 9,067 in F and 7,590 in S. Synthesis at full size (`make synth`)
-kept 8,925 and 7,200 flops of the 9,069 and 7,576 of the revision before. The
+keeps 8,923 and 7,214 flops of them. The
 others are constant or unused in their build, for example the committed field
 of the parse summaries or, in S, the payload pointers of the parse pipeline.
 Synthesis slack is taken after synthesis with ideal clocks and without the
