@@ -368,7 +368,18 @@ must stay below 40,000.
   on a netlist after clock tree synthesis. No layout is routed, so a routed
   netlist (`make gls GLS_STAGE=final`) has never been tested. The test runs
   without delays, so it checks the function of the netlist from unknown state
-  and not its timing.
+  and not its timing. Its beat comparison counts an unknown bit as a match,
+  so unknown data on an output beat is caught only by the check for unknown
+  output bits at the end of the run, or by the watchdog when tlast is
+  unknown. It runs two cases of at most 60 hits a frame, so no ring wraps at
+  gate level.
+- When hrl_walk, hrl_idstore and both hrl_pend moved into hrl_loop, the run
+  length of some cases under random initial state changed with the same
+  seed (F smoke from 2,674 to 4,097 cycles), while every output still matched
+  the model and the runs from all-zero and all-one initial state were
+  identical cycle for cycle. The cause has not been traced. The testbench
+  draws its output stall bursts from the simulator's random generator, which
+  also sets the random initial values.
 - The half-hour aim for `.ci/run` is not shown. On a clean clone with an
   empty HOME it passed in 31 minutes (1,873 s), run with JOBS=4 on this
   8-core machine while a layout used six cores. It has not been timed on an
