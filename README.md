@@ -105,28 +105,26 @@ and emit units have testbenches of their own in `dv/tests/`.
 
 ## Measured results
 
-Each figure names the make target that measured it. The gates of the
-context RAMs and payload segments changed after the last runs of `make test`,
-`make coverage`, `make mutants`, `make synth`, `make power`, `make pnr` and
-`make gls`, so their rows are from the revision before. The exceptions are
-the enabled-flop fractions and macro clock enables, taken from the power
-cases rerun on this revision, and the walk proof and gate audit, which were
-rerun in full.
+Each figure names the make target that measured it. Figures are from this
+revision unless the row says otherwise. The layouts, whose runs take most of
+the machine for hours, are from the revision before the access-following RAM
+gates.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 195 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches | all pass | `make test` |
+| top-level cases against the model, both builds | 267 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| STATUS busy bits under traffic | 697,505 STATUS reads in the 96 runs, each checked against the port-event rules of the specification, no mismatch | no mismatch | `make test` |
+| STATUS busy bits under traffic | 767,814 STATUS reads in 132 runs, each checked against the port-event rules of the specification, no mismatch | no mismatch | `make test` |
 | enabled-flop fraction at 10% input load | 4.86% (F), 4.04% (S) | at most 15% | `make test` (power_low) |
 | enabled-flop fraction at full load | 11.52% (F), 9.91% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
 | macro clock enables per cycle | 0.89 of 104 macros (F), 0.40 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load. The revision before gave 5.56, 2.62, 39.29 and 27.33 | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
-| line and branch coverage, both builds | 99.4% of 346 line points, 99.6% of 564 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
+| line and branch coverage, both builds | 99.4% of 348 line points, 99.7% of 572 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| CI run, clean clone, empty HOME | passed in 1,351 s on this 8-core machine, with `make power` running beside it at low priority; the landing before took 1,084 s | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the three deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
@@ -135,9 +133,9 @@ rerun in full.
 | synthesis, S, full size | 58,370 cells, 60 macros, 112,360 um2, worst setup slack +409.9 ps, +638.4 ps register to register, worst clock-gate enable +1,089.3 ps with ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | power, F, slow corner, 480 MHz | 23.5 mW at 10% load, 69.2 mW at full load; macros 85.5% and 92.8% of it (13.4 mW of macro leakage) | printed | `make power` |
 | power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
-| layout, S, 128 hits a frame | first attempt, not routed: 33,243 standard cells and 32 macros after synthesis; after clock tree synthesis at WC worst setup slack +0.36 ps and hold +0.03 ps, after global routing +100.2 ps and +17.7 ps, no violation, 26 macro clock pins over the slew limit; detailed routing was stopped at 30% of its first pass (1,632 violations open, 17.6 GB) to leave memory for the CI run. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
-| layout, F, 128 hits a frame | first attempt, not placed: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
-| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | synthesis and floorplan only, not placed: 31,607 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,038 after the floorplan adds a tie cell to each unused set or reset pin, die 359.4 um square (129,188 um2). With ideal clocks after floorplan at WC worst setup slack +457.2 ps (an input to a bank's write data), +863.0 ps from the pending encoders and +850.6 ps register to register. Recovery -6,693.7 ps from rst_n, which is not buffered before placement, and hold -23.5 ps at BC from an input to a bank's write data, before any hold repair. 23 minutes and 0.5 GB to the floorplan | as for S | `make -C syn pnr-F_loop PNR_STEP=floorplan` |
+| layout, S, 128 hits a frame | second attempt, not routed, on the revision before the access-following gates: 33,185 standard cells and 32 macros after synthesis; at WC worst setup slack +174.2 ps after clock tree synthesis and +197.6 ps after global routing, one hold path at -1.35 ps before repair; first pass of detailed routing 7,978 violations in 45:42 at 22.4 GB, stopped in the second pass. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
+| layout, F, 128 hits a frame | not placed in either attempt: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | synthesis and floorplan only, not placed, on the revision before the access-following gates: 31,607 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,038 after the floorplan adds a tie cell to each unused set or reset pin, die 359.4 um square (129,188 um2). With ideal clocks after floorplan at WC worst setup slack +457.2 ps (an input to a bank's write data), +863.0 ps from the pending encoders and +850.6 ps register to register. Recovery -6,693.7 ps from rst_n, which is not buffered before placement, and hold -23.5 ps at BC from an input to a bank's write data, before any hold repair. 23 minutes and 0.5 GB to the floorplan | as for S | `make -C syn pnr-F_loop PNR_STEP=floorplan` |
 | gate-level test from X, layout-size netlist | PASS in both builds on this revision's synthesized netlists (`1_2_yosys.v`, ICGx4 gates on the 60 macro rows of F and 28 of S), cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit. S also passed on a copy of its netlist after clock tree synthesis. Six faults put into copies of the netlists and of one RAM model each fail it. No routed netlist has been run | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
@@ -270,31 +268,30 @@ must stay below 40,000.
 ## Known issues
 
 - Neither build has a routed layout, so this revision is a release candidate.
-  This was the first attempt at 128 hits a frame with the flop-driven gates
-  and the fitted macros, on the revision before the context gate was narrowed.
-  S (33,243 standard cells) reached detailed routing with positive setup and
-  hold slack at WC after global routing (+100.2 ps and +17.7 ps), but the
-  router held 17.6 GB and had finished 30% of its first pass after 31 minutes,
-  so it was stopped to leave memory for the CI run. F is 44,782 standard cells
-  after synthesis at 128 hits, so it misses the 40,000-cell limit even before
-  layout, and it was stopped in macro placement to leave the memory to S. The
-  cells outside the hit-number arrays (the divider, the walk, the emit stack
-  and FIFOs, parse and ctl, about 30,000 in F) do not shrink with the hits per
-  frame, so F needs a layout unit by unit. The run time and peak memory of
-  each S stage (`make -C syn pnr-stages-S`) were: synthesis 3:34 and 0.4 GB,
-  floorplan and macro placement 7:18 and 0.5 GB, placement 16:15 and 1.5 GB,
-  clock tree 2:29 and 1.2 GB, global routing 9:14 and 2.4 GB, detailed routing
-  30:44 when stopped and 17.6 GB. A second start of the detailed routing was
-  stopped after 29 minutes at 17.5 GB for the same reason.
-- Every macro row is clocked by the ICGx1 cell of hrl_clkgate with no buffer
-  after it. In S after clock tree synthesis 35 macro clock pins were over the
-  320 ps slew limit (701 ps at a hit-table gate), and 26 after global
-  routing. A stronger gate cell for macro rows, or a buffer the clock tree
-  may size, is needed. The layout report does not check slew.
-- The worst setup path of S after clock tree synthesis (+0.36 ps at WC) runs
-  from a context-0 bank read flop through the walk to the write data of a
-  context-1 bank macro. The gate-enable path that failed in the previous
-  revision no longer limits timing.
+  Two attempts were made at 128 hits a frame. In the second, on the revision
+  before the access-following gates (the x4 macro row gates and a die at 50%
+  utilization, 128,798 um2 of core), S (33,185 standard cells and 32 macros)
+  had +174.2 ps of setup slack at WC after clock tree synthesis, and +197.6 ps
+  of setup slack with no overflow after global routing, where one hold path
+  to the write data of a record ring macro was at -1.35 ps before the router's
+  repair. The first pass of detailed routing took 45:42 and 22.4 GB and left
+  7,978 violations. The second pass would have taken about an hour more, so
+  the run was stopped 7 minutes into it to free the memory for the CI run
+  before the landing. The stage times and peaks of that run were: synthesis
+  1:39 and 0.4 GB, floorplan and macro placement 4:42 and 0.5 GB, placement
+  14:38 and 1.3 GB, clock tree 3:12 and 1.0 GB, global routing 20:59 and
+  2.1 GB, detailed routing 61 minutes when stopped and 22.4 GB. In the first
+  attempt detailed routing was stopped at 30% of its first pass. F is 44,782
+  standard cells after synthesis at 128 hits, so it misses the 40,000-cell
+  limit before layout, and it has not been placed. The cells outside the
+  hit-number arrays (the divider, the walk, the emit stack and FIFOs, parse
+  and ctl, about 30,000 in F) do not shrink with the hits per frame, so F
+  needs a layout unit by unit. Detailed routing of either build needs about
+  a whole machine of this size for two hours or more.
+- With the x4 gate cell on every macro row, no macro clock pin of S was over
+  the 320 ps slew limit after clock tree synthesis (35 were with the x1 cell).
+  Eight pins were over it by at most 25 ps, on clock buffer inputs and data
+  nets. The layout report does not check slew.
 - The full-size layout of the critical loop (run F_loop) has been
   synthesized and floorplanned only. Placement and routing have not run,
   because only one layout may run at a time on the shared machine, so no
