@@ -136,7 +136,7 @@ gates.
 | layout, S, 128 hits a frame | second attempt, not routed, on the revision before the access-following gates: 33,185 standard cells and 32 macros after synthesis; at WC worst setup slack +174.2 ps after clock tree synthesis and +197.6 ps after global routing, one hold path at -1.35 ps before repair; first pass of detailed routing 7,978 violations in 45:42 at 22.4 GB, stopped in the second pass. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | not placed in either attempt: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | synthesis and floorplan only, not placed, on the revision before the access-following gates: 31,607 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,038 after the floorplan adds a tie cell to each unused set or reset pin, die 359.4 um square (129,188 um2). With ideal clocks after floorplan at WC worst setup slack +457.2 ps (an input to a bank's write data), +863.0 ps from the pending encoders and +850.6 ps register to register. Recovery -6,693.7 ps from rst_n, which is not buffered before placement, and hold -23.5 ps at BC from an input to a bank's write data, before any hold repair. 23 minutes and 0.5 GB to the floorplan | as for S | `make -C syn pnr-F_loop PNR_STEP=floorplan` |
-| gate-level test from X, layout-size netlist | PASS in both builds on this revision's synthesized netlists (`1_2_yosys.v`, ICGx4 gates on the 60 macro rows of F and 28 of S), cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit. S also passed on a copy of its netlist after clock tree synthesis. Six faults put into copies of the netlists and of one RAM model each fail it. No routed netlist has been run | PASS, control outputs known from the first cycle after reset | `make gls` |
+| gate-level test from X, layout-size netlist | PASS in both builds on this revision's synthesized netlists (ICGx4 gates on every macro row), cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit. On the revision before, S also passed on a copy of its netlist after clock tree synthesis, and six faults put into copies of the netlists and of one RAM model each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output over frames 10 to 209 as the
@@ -377,9 +377,9 @@ must stay below 40,000.
   identical cycle for cycle. The cause has not been traced. The testbench
   draws its output stall bursts from the simulator's random generator, which
   also sets the random initial values.
-- The half-hour aim for `.ci/run` is not shown. On a clean clone with an
-  empty HOME it passed in 31 minutes (1,873 s), run with JOBS=4 on this
-  8-core machine while a layout used six cores. It has not been timed on an
-  idle machine. Coverage is now taken from the runs of `make test`, each
-  mutant is built once for its own test, and the proofs run beside the other
-  targets.
+- The specification gives no delay from a port event to the counter that
+  counts it, and STATUS.CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE are defined by
+  internal events. The testbench therefore compares counters only after the
+  traffic has drained, and these three bits only where they must read 0. The
+  case ctl_drain_clear accepts either outcome of a DRAIN_MAX write that meets
+  a drain end, although the specification now states that the drain is kept.
