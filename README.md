@@ -129,10 +129,10 @@ gates.
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the three deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
-| synthesis, F, full size | 68,320 cells, 104 macros, 213,206 um2, worst setup slack +407.5 ps (an APB read), +790.5 ps register to register, worst clock-gate enable +1,025.3 ps with ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| synthesis, S, full size | 58,370 cells, 60 macros, 112,360 um2, worst setup slack +409.9 ps, +638.4 ps register to register, worst clock-gate enable +1,089.3 ps with ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| power, F, slow corner, 480 MHz | 23.5 mW at 10% load, 69.2 mW at full load; macros 85.5% and 92.8% of it (13.4 mW of macro leakage) | printed | `make power` |
-| power, S, slow corner, 480 MHz | 13.3 mW at 10% load, 46.3 mW at full load; macros 80.9% and 91.9% of it (7.7 mW of macro leakage) | printed | `make power` |
+| synthesis, F, full size | 68,334 cells, 104 macros, 213,163 um2, worst setup slack +408.3 ps (an APB read), +776.1 ps register to register, worst clock-gate enable +1,023.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S, full size | 58,836 cells, 60 macros, 112,490 um2, worst setup slack +383.9 ps, +746.4 ps register to register, worst clock-gate enable +943.1 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| power, F, slow corner, 480 MHz | 17.7 mW at 10% load, 27.5 mW at full load; macros 81.0% and 82.4% of it (13.4 mW of macro leakage). The revision before, with the RAMs clocked through the walk and while held, took 23.5 and 69.2 mW | printed | `make power` |
+| power, S, slow corner, 480 MHz | 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
 | layout, S, 128 hits a frame | second attempt, not routed, on the revision before the access-following gates: 33,185 standard cells and 32 macros after synthesis; at WC worst setup slack +174.2 ps after clock tree synthesis and +197.6 ps after global routing, one hold path at -1.35 ps before repair; first pass of detailed routing 7,978 violations in 45:42 at 22.4 GB, stopped in the second pass. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | not placed in either attempt: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | synthesis and floorplan only, not placed, on the revision before the access-following gates: 31,607 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,038 after the floorplan adds a tie cell to each unused set or reset pin, die 359.4 um square (129,188 um2). With ideal clocks after floorplan at WC worst setup slack +457.2 ps (an input to a bank's write data), +863.0 ps from the pending encoders and +850.6 ps register to register. Recovery -6,693.7 ps from rst_n, which is not buffered before placement, and hold -23.5 ps at BC from an input to a bank's write data, before any hold repair. 23 minutes and 0.5 GB to the floorplan | as for S | `make -C syn pnr-F_loop PNR_STEP=floorplan` |
@@ -299,15 +299,10 @@ must stay below 40,000.
 - The port budgets of the loop partition are set by class (20% or 60% of the
   period outside) from the logic each neighbor has between the port and its
   flops. They are not taken from a timed layout of the neighbors.
-- The power figures of `make power` (69.2 mW for F at full load, 13.4 mW of
-  it fakeram leakage) are from the revision before, whose context RAMs were
-  clocked through the whole walk and whose payload segments were clocked
-  while held. With each RAM now clocked only at its accesses, the macro
-  clock enables per cycle measured by the power checker fell from 39.29 to
-  7.80 in F and from 27.33 to 3.55 in S at full load, and from 5.56 to 0.89
-  and from 2.62 to 0.40 at 10% load. `make power` has not run on this
-  revision. The larger number of smaller macros also raised the fakeram
-  leakage from 8.5 to 13.4 mW in F, which the gating does not reduce.
+- Most of the power at 10% load is the leakage of the fakeram Liberty
+  models (13.4 mW of 17.7 mW in F), which the clock gates cannot reduce. The
+  larger number of smaller macros chosen to fit the arrays raised it from
+  8.5 mW.
 - The gate enables of the context RAMs and payload segments are deeper than
   before: a 3-bit row decode after the walk's address multiplexer for the
   hit and pointer tables, and the beat issue and segment adder of emit for
