@@ -117,10 +117,10 @@ gates.
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
 | STATUS busy bits under traffic | 767,814 STATUS reads in 132 runs, each checked against the port-event rules of the specification, no mismatch | no mismatch | `make test` |
-| enabled-flop fraction at 10% input load | 4.86% (F), 4.04% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 11.52% (F), 9.91% (S) | for comparison | `make test` (power_full) |
+| enabled-flop fraction at 10% input load | 4.85% (F), 4.05% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 11.53% (F), 9.92% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
-| macro clock enables per cycle | 0.89 of 104 macros (F), 0.40 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load. The revision before gave 5.56, 2.62, 39.29 and 27.33 | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
+| macro clock enables per cycle | 0.88 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load. The revision before gave 5.56, 2.62, 39.29 and 27.33 | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 348 line points, 99.7% of 572 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
@@ -230,7 +230,7 @@ after the floorplan. The full-size RAMs outside the loop (commit queue,
 rings, frame queue, payload and pointer tables) are timed only by
 `make synth`, with ideal clocks.
 
-Standard cells per module at the layout size, from a synthesis that keeps
+On the revision before the access-following gates, standard cells per module at the layout size, from a synthesis that keeps
 every module (`make -C syn pnr-cells`). The count is somewhat above that of
 the flat netlist that the layout uses (44,782 in F and 33,243 in S). hrl_ram_sp
 holds the read multiplexer and hold register of each RAM.
