@@ -780,9 +780,8 @@ testbench.
 Review of the order proof
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The harness was reviewed for soundness by an engineer who had no part in it, on the
-revision before the frame queue moved to hrl_ram_fifo, with the same harness and RTL
-of hrl_emit_read. The same-cycle summary rules were found not to be circular. Every
+The harness had an independent soundness review on the revision before the frame
+queue moved to hrl_ram_fifo, with the same harness and the same hrl_emit_read. The same-cycle summary rules were found not to be circular. Every
 other rule was classed either as an input or constant constraint, a choice of a free
 slot constant, a RAM read-back rule, or a rule on state that rests on the argument
 above. Six faults were applied to copies of hrl_emit_read and the order prove task
