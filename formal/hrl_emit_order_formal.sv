@@ -23,7 +23,6 @@ module hrl_emit_order_formal
   localparam int unsigned OUT_W = AXIS_OUT_F_W;
   localparam int unsigned LIN_W = SEGMENT_W + SEGMENT_ADDR_W;
   localparam int unsigned PAYLOAD_WORDS = PAYLOAD_SEGMENTS * SEGMENT_WORDS;
-  localparam int unsigned WINDOW_WORDS = HIT_WORDS_MAX;
   localparam int unsigned GAP_W = 3;
   localparam int unsigned RING_W = STACK_RING_ADDR_W;
   localparam int unsigned INDEX_W = 8;
@@ -35,6 +34,7 @@ module hrl_emit_order_formal
   localparam int unsigned SKID_DEPTH = AXIS_DEPTH - 1;
   localparam int unsigned FLIGHT = SKID_DEPTH + 2;
   localparam logic [3:0] PAYLOAD_TAG = 4'hA;
+  localparam logic [HIT_WORDS_W-1:0] OUTSIDE = HIT_WORDS_W'(HIT_WORDS_MAX);
 
   // walker state encoding of hrl_emit_read
   localparam logic [2:0] WALKER_IDLE = 3'd0;
@@ -84,12 +84,13 @@ module hrl_emit_order_formal
     return difference[LIN_W-1:0];
   endfunction
 
-  // The words of ptr lie outside the window of eight words at base. The emitter stops a hit at
+  // The words of ptr lie outside the window of length words at base. The emitter stops a hit at
   // word count minus one, so a count of zero reads 16 words.
-  function automatic logic clear_of(input payload_ptr_t ptr, input logic [LIN_W-1:0] base);
+  function automatic logic clear_of(input payload_ptr_t ptr, input logic [LIN_W-1:0] base,
+                                    input logic [HIT_WORDS_W-1:0] length);
     logic [LIN_W-1:0] distance;
     distance = ring_sub(ptr.start, base);
-    return ptr.start.segment < SEGMENT_W'(PAYLOAD_SEGMENTS) && distance >= LIN_W'(WINDOW_WORDS)
+    return ptr.start.segment < SEGMENT_W'(PAYLOAD_SEGMENTS) && distance >= LIN_W'(length)
         && 32'(distance) + 32'(HIT_WORDS_W'(ptr.words - 1'b1)) < PAYLOAD_WORDS;
   endfunction
 
@@ -98,17 +99,18 @@ module hrl_emit_order_formal
     return {PAYLOAD_TAG, (OUT_W - 4 - LIN_W)'(0), word};
   endfunction
 
-  // position of word data in the window at base, or WINDOW_WORDS if outside
+  // position of word data in the window of length words at base, or OUTSIDE
   function automatic logic [HIT_WORDS_W-1:0] window_word(input logic [OUT_W-1:0] data,
-                                                         input logic [LIN_W-1:0] base);
+                                                         input logic [LIN_W-1:0] base,
+                                                         input logic [HIT_WORDS_W-1:0] length);
     logic [LIN_W-1:0] distance;
     distance = ring_sub(data[LIN_W-1:0], base);
     if (data[OUT_W-1-:4] == PAYLOAD_TAG && data[OUT_W-5:LIN_W] == '0
         && data[LIN_W-1-:SEGMENT_W] < SEGMENT_W'(PAYLOAD_SEGMENTS)
-        && distance < LIN_W'(WINDOW_WORDS)) begin
+        && distance < LIN_W'(length)) begin
       return HIT_WORDS_W'(distance);
     end
-    return HIT_WORDS_W'(WINDOW_WORDS);
+    return OUTSIDE;
   endfunction
 
   // reset in the first cycle
@@ -119,15 +121,18 @@ module hrl_emit_order_formal
   end
 
   // Watched entries. The solver picks frame F by its sequence number, cluster K by its place in
-  // F, and hits A and B by their place in K in walk order. A and B get the payload windows at
-  // window_a and window_b, which no other hit uses. The ring slots of K's header, of K's record
-  // and of F's summary are fixed here and tied to K and F when they appear.
+  // F, and hits A and B by their place in K in walk order. A and B get the word counts a_words
+  // and b_words and payload windows of exactly that length at window_a and window_b, which no
+  // other hit uses. The ring slots of K's header, of K's record and of F's summary are fixed here
+  // and tied to K and F when they appear.
   logic [             SEQ_W-1:0] watch_seq;
   logic [             HIT_W-1:0] watch_cluster;
   logic [             HIT_W-1:0] watch_index_a;
   logic [             HIT_W-1:0] watch_index_b;
   logic [             LIN_W-1:0] window_a;
   logic [             LIN_W-1:0] window_b;
+  logic [       HIT_WORDS_W-1:0] a_words;
+  logic [       HIT_WORDS_W-1:0] b_words;
   logic [            RING_W-1:0] header_slot;
   logic [RECORD_RING_ADDR_W-1:0] record_slot;
   logic [     EMIT_FRAMES_W-1:0] queue_slot;
@@ -140,6 +145,8 @@ module hrl_emit_order_formal
     watch_index_b <= watch_index_b;
     window_a      <= window_a;
     window_b      <= window_b;
+    a_words       <= a_words;
+    b_words       <= b_words;
     header_slot   <= header_slot;
     record_slot   <= record_slot;
     queue_slot    <= queue_slot;
@@ -156,8 +163,9 @@ module hrl_emit_order_formal
   always_comb begin
     assume (watch_index_a < watch_index_b);
     assume (window_a < LIN_W'(PAYLOAD_WORDS) && window_b < LIN_W'(PAYLOAD_WORDS));
-    assume (window_gap >= LIN_W'(WINDOW_WORDS)
-            && window_gap <= LIN_W'(PAYLOAD_WORDS - WINDOW_WORDS));
+    assume (a_words >= HIT_WORDS_W'(2) && a_words <= HIT_WORDS_W'(HIT_WORDS_MAX));
+    assume (b_words >= HIT_WORDS_W'(2) && b_words <= HIT_WORDS_W'(HIT_WORDS_MAX));
+    assume (window_gap >= LIN_W'(a_words) && window_gap <= LIN_W'(PAYLOAD_WORDS) - LIN_W'(b_words));
   end
 
   // emit under test
@@ -548,14 +556,16 @@ module hrl_emit_order_formal
     walk_emit_hit.ptr.words = env_words;
     walk_emit_hit.ptr.start = env_payload_start;
     if (hit_is_a) begin
+      walk_emit_hit.ptr.words = a_words;
       walk_emit_hit.ptr.start = payload_addr_t'(window_a);
     end
     if (hit_is_b) begin
+      walk_emit_hit.ptr.words = b_words;
       walk_emit_hit.ptr.start = payload_addr_t'(window_b);
     end
   end
 
-  // every other hit stays clear of the two windows
+  // every other hit stays clear of the two windows and may start right at their ends
   payload_ptr_t env_ptr;
 
   assign env_ptr.start = env_payload_start;
@@ -563,7 +573,7 @@ module hrl_emit_order_formal
 
   always_comb begin
     assume (env_words >= HIT_WORDS_W'(2) && env_words <= HIT_WORDS_W'(HIT_WORDS_MAX));
-    assume (clear_of(env_ptr, window_a) && clear_of(env_ptr, window_b));
+    assume (clear_of(env_ptr, window_a, a_words) && clear_of(env_ptr, window_b, b_words));
   end
 
   // a frame of zero hits passes in one cycle, any other ends after its last hit
@@ -735,10 +745,8 @@ module hrl_emit_order_formal
   logic [    INDEX_W-1:0] k_index;
   logic                   a_seen;
   logic                   a_last;
-  logic [HIT_WORDS_W-1:0] a_words;
   logic                   b_seen;
   logic                   b_last;
-  logic [HIT_WORDS_W-1:0] b_words;
   logic                   next_seen;
   logic [      SEQ_W-1:0] next_frame;
   logic [HIT_COUNT_W-1:0] next_cluster;
@@ -775,10 +783,8 @@ module hrl_emit_order_formal
       k_index          <= '0;
       a_seen           <= 1'b0;
       a_last           <= 1'b0;
-      a_words          <= '0;
       b_seen           <= 1'b0;
       b_last           <= 1'b0;
-      b_words          <= '0;
       next_seen        <= 1'b0;
       next_frame       <= '0;
       next_cluster     <= '0;
@@ -808,14 +814,12 @@ module hrl_emit_order_formal
         end
       end
       if (hit_is_a) begin
-        a_seen  <= 1'b1;
-        a_last  <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
-        a_words <= walk_emit_hit.ptr.words;
+        a_seen <= 1'b1;
+        a_last <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
       end
       if (hit_is_b) begin
-        b_seen  <= 1'b1;
-        b_last  <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
-        b_words <= walk_emit_hit.ptr.words;
+        b_seen <= 1'b1;
+        b_last <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
       end
 
       // the cluster after K
@@ -1052,8 +1056,8 @@ module hrl_emit_order_formal
   logic read_clear_a;
   logic read_clear_b;
 
-  assign read_clear_a = clear_of(idstack_read_data.hit.ptr, window_a);
-  assign read_clear_b = clear_of(idstack_read_data.hit.ptr, window_b);
+  assign read_clear_a = clear_of(idstack_read_data.hit.ptr, window_a, a_words);
+  assign read_clear_b = clear_of(idstack_read_data.hit.ptr, window_b, b_words);
 
   // RAM words that the harness watches read back as last written
   always_comb begin
@@ -1220,8 +1224,8 @@ module hrl_emit_order_formal
   logic                   f_closed;
   logic                   k_sent_next;
 
-  assign beat_word_a = window_word(m_axis_tdata, window_a);
-  assign beat_word_b = window_word(m_axis_tdata, window_b);
+  assign beat_word_a = window_word(m_axis_tdata, window_a, a_words);
+  assign beat_word_b = window_word(m_axis_tdata, window_b, b_words);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1243,14 +1247,14 @@ module hrl_emit_order_formal
       record_next   <= 1'b0;
       record_second <= 1'b0;
       f_last_next   <= 1'b0;
-      if (beat_word_a != HIT_WORDS_W'(WINDOW_WORDS)) begin
+      if (beat_word_a != OUTSIDE) begin
         a_out <= a_out + 1'b1;
         if (a_out + 1'b1 == a_words) begin
           a_done      <= 1'b1;
           record_next <= k_ended && place_a + 1'b1 == k_size;
         end
       end
-      if (beat_word_b != HIT_WORDS_W'(WINDOW_WORDS)) begin
+      if (beat_word_b != OUTSIDE) begin
         b_out <= b_out + 1'b1;
         if (b_out + 1'b1 == b_words) begin
           b_done      <= 1'b1;
@@ -1274,7 +1278,7 @@ module hrl_emit_order_formal
   always_comb begin
     if (rst_n && beat) begin
       // every word of A and of B leaves once, in order, inside K and F
-      if (beat_word_a != HIT_WORDS_W'(WINDOW_WORDS)) begin
+      if (beat_word_a != OUTSIDE) begin
         a_once :
         assert (a_seen && !a_done && beat_word_a == a_out && frames_out == watch_seq
                 && records_out == k_index && !m_axis_tlast);
@@ -1282,7 +1286,7 @@ module hrl_emit_order_formal
       if (a_out != '0 && !a_done) begin
         a_whole : assert (beat_word_a == a_out);
       end
-      if (beat_word_b != HIT_WORDS_W'(WINDOW_WORDS)) begin
+      if (beat_word_b != OUTSIDE) begin
         b_once :
         assert (b_seen && !b_done && beat_word_b == b_out && frames_out == watch_seq
                 && records_out == k_index && !m_axis_tlast);
@@ -1366,8 +1370,8 @@ module hrl_emit_order_formal
   logic [HIT_WORDS_W-1:0] read_word_b;
 
   assign k_item_push = item_push && walker_item_pending && idstack_read_s1 && read_in_k_s1;
-  assign read_word_a = window_word(payload_word(emit_hitbuf_word_addr), window_a);
-  assign read_word_b = window_word(payload_word(emit_hitbuf_word_addr), window_b);
+  assign read_word_a = window_word(payload_word(emit_hitbuf_word_addr), window_a, a_words);
+  assign read_word_b = window_word(payload_word(emit_hitbuf_word_addr), window_b, b_words);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1418,10 +1422,10 @@ module hrl_emit_order_formal
       if (issue_record && beat_index == '0) begin
         records_issued <= records_issued + 1'b1;
       end
-      if (emit_hitbuf_word_en && read_word_a != HIT_WORDS_W'(WINDOW_WORDS)) begin
+      if (emit_hitbuf_word_en && read_word_a != OUTSIDE) begin
         a_issued <= a_issued + 1'b1;
       end
-      if (emit_hitbuf_word_en && read_word_b != HIT_WORDS_W'(WINDOW_WORDS)) begin
+      if (emit_hitbuf_word_en && read_word_b != OUTSIDE) begin
         b_issued <= b_issued + 1'b1;
       end
       if (beat) begin
@@ -1511,15 +1515,15 @@ module hrl_emit_order_formal
     flight_records = '0;
     flight_lasts   = '0;
     for (int slot = 0; slot < FLIGHT; slot++) begin
-      flight_word_a[slot]         = window_word(flight_data[slot], window_a);
-      flight_word_b[slot]         = window_word(flight_data[slot], window_b);
+      flight_word_a[slot]         = window_word(flight_data[slot], window_a, a_words);
+      flight_word_b[slot]         = window_word(flight_data[slot], window_b, b_words);
       flight_a_before[slot]       = flight_a;
       flight_b_before[slot]       = flight_b;
       flight_records_before[slot] = flight_records;
       flight_lasts_before[slot]   = flight_lasts;
       if (flight_valid[slot]) begin
-        flight_a       = flight_a + 3'(flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS));
-        flight_b       = flight_b + 3'(flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS));
+        flight_a       = flight_a + 3'(flight_word_a[slot] != OUTSIDE);
+        flight_b       = flight_b + 3'(flight_word_b[slot] != OUTSIDE);
         flight_records = flight_records + 3'(flight_data[slot][OUT_W-1-:4] == WT_CLUSTER);
         flight_lasts   = flight_lasts + 3'(flight_frame_last[slot]);
       end
@@ -2381,12 +2385,16 @@ module hrl_emit_order_formal
             end else if (queued_place[entry] == INDEX_W'(place_b)) begin
               inv_item_b : assert (b_seen && queued[entry].ptr == b_ptr);
             end else begin
-              inv_item_k_clear_a : assert (clear_of(queued[entry].ptr, window_a));
-              inv_item_k_clear_b : assert (clear_of(queued[entry].ptr, window_b));
+              inv_item_k_clear_a : assert (clear_of(queued[entry].ptr, window_a, a_words));
+              inv_item_k_clear_b : assert (clear_of(queued[entry].ptr, window_b, b_words));
             end
           end else if (queued[entry].hit) begin
             inv_item_clear :
-            assert (clear_of(queued[entry].ptr, window_a) && clear_of(queued[entry].ptr, window_b));
+            assert (clear_of(
+                queued[entry].ptr, window_a, a_words
+            ) && clear_of(
+                queued[entry].ptr, window_b, b_words
+            ));
           end
           if (queued[entry].frame_end && f_picked && !f_closed
               && queued_frame[entry] == watch_seq) begin
@@ -2445,11 +2453,11 @@ module hrl_emit_order_formal
           end
           if (a_out != '0 && !a_done && 3'(slot) < flight_a
               || a_issued != '0 && a_issued < a_words && 3'(slot) >= flight_beats - flight_a) begin
-            inv_flight_a_block : assert (flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS));
+            inv_flight_a_block : assert (flight_word_a[slot] != OUTSIDE);
           end
           if (b_out != '0 && !b_done && 3'(slot) < flight_b
               || b_issued != '0 && b_issued < b_words && 3'(slot) >= flight_beats - flight_b) begin
-            inv_flight_b_block : assert (flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS));
+            inv_flight_b_block : assert (flight_word_b[slot] != OUTSIDE);
           end
           // K's record comes next after the last word of K's last hit
           if (k_ended && (flight_word_a[slot] + 1'b1 == a_words && place_a + 1'b1 == k_size
@@ -2462,24 +2470,20 @@ module hrl_emit_order_formal
               assert (item_count != '0 && beat_in_record && beat_index == '0 && queued_k[0]);
             end
           end
-          if (slot > 0 && flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS)
-              && flight_a_before[slot] != '0) begin
-            inv_flight_a_next :
-            assert (flight_word_a[(slot+FLIGHT-1)%FLIGHT] != HIT_WORDS_W'(WINDOW_WORDS));
+          if (slot > 0 && flight_word_a[slot] != OUTSIDE && flight_a_before[slot] != '0) begin
+            inv_flight_a_next : assert (flight_word_a[(slot+FLIGHT-1)%FLIGHT] != OUTSIDE);
           end
-          if (slot > 0 && flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS)
-              && flight_b_before[slot] != '0) begin
-            inv_flight_b_next :
-            assert (flight_word_b[(slot+FLIGHT-1)%FLIGHT] != HIT_WORDS_W'(WINDOW_WORDS));
+          if (slot > 0 && flight_word_b[slot] != OUTSIDE && flight_b_before[slot] != '0) begin
+            inv_flight_b_next : assert (flight_word_b[(slot+FLIGHT-1)%FLIGHT] != OUTSIDE);
           end
-          if (flight_word_a[slot] != HIT_WORDS_W'(WINDOW_WORDS)) begin
+          if (flight_word_a[slot] != OUTSIDE) begin
             inv_flight_a :
             assert (a_seen && flight_word_a[slot] == a_out + HIT_WORDS_W'(flight_a_before[slot])
                     && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq
                     && records_out + INDEX_W'(flight_records_before[slot]) == k_index
                     && (place_b > place_a || flight_b_before[slot] == flight_b));
           end
-          if (flight_word_b[slot] != HIT_WORDS_W'(WINDOW_WORDS)) begin
+          if (flight_word_b[slot] != OUTSIDE) begin
             inv_flight_b :
             assert (b_seen && flight_word_b[slot] == b_out + HIT_WORDS_W'(flight_b_before[slot])
                     && frames_out + SEQ_W'(flight_lasts_before[slot]) == watch_seq
@@ -2527,8 +2531,7 @@ module hrl_emit_order_formal
     logic a_walk_full = 1'b0;
     logic f_start_full = 1'b0;
 
-    assign a_last_word = beat && beat_word_a != HIT_WORDS_W'(WINDOW_WORDS)
-        && beat_word_a + 1'b1 == a_words;
+    assign a_last_word = beat && beat_word_a != OUTSIDE && beat_word_a + 1'b1 == a_words;
     assign k_record_word0 = beat && k_picked && !k_record_out && record_beat
         && records_out == k_index;
     assign f_record_last = beat && f_picked && !f_closed && m_axis_tlast && frames_out == watch_seq;
