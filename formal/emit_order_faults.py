@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Apply each fault of emit_order_faults.md to a copy of rtl/, run the order proof on that copy and
-the emit unit testbench with the order checker."""
+the emit unit testbench with the order checker. The rows of a fault share its id."""
 
 import argparse
 import re
@@ -19,16 +19,17 @@ def unquote(cell):
 
 
 def read_table():
-    rows = []
+    faults = {}
     for line in TABLE.read_text().splitlines():
         if not line.startswith("| E"):
             continue
         cells = re.split(r"(?<!\\)\|", line)[1:-1]
         ident, place, old, new, breaks = (cell.strip() for cell in cells)
         file_name, number = place.rsplit(":", 1)
-        rows.append(dict(id=ident, file=file_name, line=int(number), old=unquote(old),
-                         new=unquote(new), breaks=breaks))
-    return rows
+        fault = faults.setdefault(ident, dict(id=ident, breaks=breaks, edits=[]))
+        fault["edits"].append(dict(file=file_name, line=int(number), old=unquote(old),
+                                   new=unquote(new)))
+    return list(faults.values())
 
 
 def prepare(work, fault):
@@ -38,14 +39,20 @@ def prepare(work, fault):
     shutil.copytree(ROOT / "rtl", work / "rtl")
     shutil.copytree(FORMAL, work / "formal", ignore=shutil.ignore_patterns("*.py", "*.md"))
     (work / "dv").symlink_to(ROOT / "dv")
-    path = work / fault["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = fault["line"] - 1
-    if index >= len(lines) or lines[index].strip() != fault["old"]:
-        return f"line {fault['line']} of {fault['file']} is not the old text"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + fault["new"] + "\n"
-    path.write_text("".join(lines))
+
+    # every row is checked before any is applied
+    for edit in fault["edits"]:
+        lines = (work / edit["file"]).read_text().splitlines()
+        index = edit["line"] - 1
+        if index >= len(lines) or lines[index].strip() != edit["old"]:
+            return f"line {edit['line']} of {edit['file']} is not the old text"
+    for edit in fault["edits"]:
+        path = work / edit["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        index = edit["line"] - 1
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + edit["new"] + "\n"
+        path.write_text("".join(lines))
     return None
 
 
