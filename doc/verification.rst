@@ -558,9 +558,11 @@ Order of hits and clusters
 The harness ``hrl_emit_order_formal`` proves the order with watched entries. The
 solver picks a frame F by its sequence number, a cluster K by its place in F, and two
 hits A and B by their place in K in walk order, A before B. The harness follows these
-entries and the cluster that is entered after K, and nothing else. A and B get payload
-windows of eight words at places that the solver picks, and no other hit has a word in
-either window. Emit treats payload addresses as data, so this leaves out no control
+entries and the cluster that is entered after K, and nothing else. A and B get word
+counts of 2 to 8 that the solver picks, and payload windows of exactly that length at
+places that the solver also picks. No other hit has a word in either window, but any
+hit, B included, can start at the word that follows A's or B's window, as hits do in a
+real payload. Emit treats payload addresses as data, so this leaves out no control
 behaviour.
 
 No ring content is modelled. The RAM wrapper is replaced by
@@ -691,19 +693,19 @@ first cycle only, so a reset during traffic is not covered either.
      - result
    * - order prove
      - 1-induction (smtbmc with bitwuzla) with 170 harness invariants and 26 checks
-     - proven for every reachable state (5.1 minutes of process time)
+     - proven for every reachable state (5.7 minutes of process time)
    * - order cover
      - cover from any state that meets every check (the checks are assumed and reset
        is left out)
-     - every cover reached by step 9 (2.9 minutes of process time)
+     - every cover reached by step 9 (3.0 minutes of process time)
 
 ``make formal`` runs the order prove and cover tasks one after the other in one lane and
 the frame prove and cover tasks in a second lane, next to the two walk tasks, so four
 solver processes run at a time. It prints the method of each result. A prove
 task passes only with a k-induction proof and a cover task only with every cover
 reached. A bounded pass prints BOUNDED and any other result FAIL, and both fail the
-target. On this revision all six results were PASS, and the target took 10.8 minutes
-(649 seconds) on the 8-core machine while other jobs held its load average at about 11.
+target. On this revision all six results were PASS, and the target took 9.2 minutes
+(554 seconds) on the 8-core machine, with a load average of about 4.
 
 The covers show that the rules and invariants leave room for the watched entries to
 pass a ring wrap and a full ring. Each needs the watched entry to be written, or
@@ -733,12 +735,13 @@ whole record ring at full size.
 Deliberate test bugs
 ^^^^^^^^^^^^^^^^^^^^
 
-Three deliberate test bugs in the emit RTL show that the order proof can fail. Each is a
-one-line change listed in ``formal/emit_order_faults.md``. ``make formal-emit-faults``
-applies each to its own copy of ``rtl/``, runs the order prove task on that copy and
-runs the emit unit testbench there in build F with seed 1. A bug is caught only if the
-proof does not pass and the order checker fails. The testbench runs on past the first
-failed assertion, because the emit checker fails first for E1.
+Four deliberate test bugs in the emit RTL show that the order proof can fail. Each is a
+change of one or two lines listed in ``formal/emit_order_faults.md``.
+``make formal-emit-faults`` applies each to its own copy of ``rtl/``, runs the order
+prove task on that copy and runs the emit unit testbench there in build F with seed 1.
+A bug is caught only if the proof does not pass and the order checker fails. The
+testbench runs on past the first failed assertion, because the emit checker fails first
+for E1.
 
 .. list-table::
    :header-rows: 1
@@ -769,9 +772,18 @@ failed assertion, because the emit checker fails first for E1.
      - not proved, induction step fails at f_exit
      - hit_once_in_order: word 0 of the hit starting at 0x0100 expected, a frame
        record beat (0xf0080001...) seen
+   * - E4
+     - a hit of at most seven words is popped from the item queue without being sent
+       when the next hit of its cluster starts right after it in the same segment
+     - adjacent hits
+     - not proved, induction step fails at inv_a_issued
+     - hit_once_in_order: word 0 of the hit starting at 0x008e expected, beat
+       0xf0f060075a5a12ac seen
 
-All three are caught. The proof result of each bug is a failed induction step at the
-named assertion, not a trace from reset. A bounded check of the order harness from
+All four are caught. E4 is the fault of the review below. With the earlier windows of
+eight words the order prove task passes on it (1-induction), and with windows of
+exactly the watched hit's length it does not. The proof result of each bug is a failed
+induction step at the named assertion, not a trace from reset. A bounded check of the order harness from
 reset on E1 reached cycle 12 after 5 minutes with smtbmc and cycle 10 after about a
 minute with abc bmc3, each cycle taking about twice as long as the one before, short of
 the 15 to 20 cycles that these bugs need. The trace from reset therefore comes from the
@@ -810,22 +822,26 @@ was run on each.
        hangs
      - proved (PASS)
      - not run
-   * - a hit of at most seven words dropped when it starts right after the
-       previous hit of its cluster in the same segment
-     - proved (PASS)
+   * - a hit of at most seven words dropped when the next hit of its cluster
+       starts right after it in the same segment
+     - proved (PASS) with windows of eight words. As E4 with windows of the
+       watched hit's length, not proved (induction step fails at inv_a_issued)
      - fails in seeds 1 to 3 (first mismatch at beat 158)
 
-The two faults that the proof misses show two limits of the harness:
+The two faults that the proof missed show two limits of the harness. The first remains,
+and the second has been closed:
 
 - Every check is a safety property. A watched hit leaves at most once and in order,
   but nothing requires it to leave, so an emit that stops sending passes. That every
   hit leaves is shown by the walk proof (release within 5n cycles), by the drain
   measurement of every case and by the cycle watchdog of the testbenches, not by the
   order proof.
-- The harness assumes that no unwatched hit lies within eight words after a watched
+- The harness assumed that no unwatched hit lies within eight words after a watched
   one, so a hit that starts right after a short watched hit, as every hit does in a
-  real payload, is outside the proof. Faults that depend on adjacent hits are caught
-  by the order checker in simulation only.
+  real payload, was outside the proof. The windows of A and B have since been made
+  exactly as long as A and B, so a hit can start right after either. The proof passes
+  on that harness with no new invariant, and it fails on the dropped hit (E4 of the
+  deliberate test bugs).
 
 The faults were caught by internal invariants in the induction step, and no failing
 trace from reset was found by the bounded engine, which stalls at about 17 cycles.

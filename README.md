@@ -313,14 +313,16 @@ must stay below 40,000.
   flops without a gate, so the walk proof checks the walk's gate outputs
   (a_walk_bank_gate_exact) but not that each access meets an open gate,
   which the bound assertions check in simulation alone.
-- The emit order proof is a safety proof with two gaps that an independent
-  review showed with faults that pass it (doc/verification.rst, Review of the
-  order proof). Nothing in it requires a watched hit to leave, so an emit
-  that stops at an ID stack wrap passes, and it assumes that no other hit
-  starts within eight words after a watched hit, so a fault that drops a
-  short hit lying right behind the previous hit of its cluster passes. The
-  emit unit testbench catches the second fault, and the walk proof, the drain
-  checks and the cycle watchdog cover progress.
+- The emit order proof is a safety proof. An independent review showed two
+  gaps with faults that passed it (doc/verification.rst, Review of the order
+  proof). Nothing in it requires a watched hit to leave, so an emit that
+  stops at an ID stack wrap passes, and the walk proof, the drain checks and
+  the cycle watchdog cover progress instead. The second gap, windows of eight
+  words that kept every other hit from starting right after a short watched
+  hit, is closed. The windows are now exactly as long as the watched hits,
+  and the proof fails on the fault that drops a short hit followed right
+  after by the next hit of its cluster (E4 of
+  `formal/emit_order_faults.md`).
 - The emit order proof (make formal, emit order prove) covers build F at the
   formal size, hits of zero position, charge and peak, one reset at the start
   and the run until the 65,537th frame after reset starts, because the
