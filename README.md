@@ -126,7 +126,7 @@ gates.
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | CI run, clean clone, empty HOME | passed in 1,351 s on this 8-core machine, with `make power` running beside it at low priority; the landing before took 1,084 s | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
-| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the three deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
+| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the four deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
 | synthesis, F, full size | 68,334 cells, 104 macros, 213,163 um2, worst setup slack +408.3 ps (an APB read), +776.1 ps register to register, worst clock-gate enable +1,023.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
@@ -330,7 +330,7 @@ must stay below 40,000.
   entries that are not watched. Why they hold is argued in
   doc/verification.rst (Soundness of the rules), but no tool checks that
   argument. The order covers start from states that meet every check, not
-  from reset, and on the three deliberate test bugs the proof fails in its
+  from reset, and on the four deliberate test bugs the proof fails in its
   induction step, not with a trace from reset. The same checks run in
   simulation in the bound checker hrl_emit_order_checker in every case of
   make test and in the emit unit testbench, which passes with seed 1 and in
