@@ -135,7 +135,7 @@ gates.
 | power, S, slow corner, 480 MHz | 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
 | layout, S, 128 hits a frame | second attempt, not routed, on the revision before the access-following gates: 33,185 standard cells and 32 macros after synthesis; at WC worst setup slack +174.2 ps after clock tree synthesis and +197.6 ps after global routing, one hold path at -1.35 ps before repair; first pass of detailed routing 7,978 violations in 45:42 at 22.4 GB, stopped in the second pass. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | not placed in either attempt: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
-| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | synthesis and floorplan only, not placed, on the revision before the access-following gates: 31,607 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,038 after the floorplan adds a tie cell to each unused set or reset pin, die 359.4 um square (129,188 um2). With ideal clocks after floorplan at WC worst setup slack +457.2 ps (an input to a bank's write data), +863.0 ps from the pending encoders and +850.6 ps register to register. Recovery -6,693.7 ps from rst_n, which is not buffered before placement, and hold -23.5 ps at BC from an input to a bank's write data, before any hold repair. 23 minutes and 0.5 GB to the floorplan | as for S | `make -C syn pnr-F_loop PNR_STEP=floorplan` |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | through global routing, not routed: 30,489 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,664 after placement, core 127,425 um2 at 50% utilization. After clock tree synthesis WC setup slack +1.17 ps (a bank read to the store_cell_rdata port budget), +145.5 ps register to register. After global routing WC setup +17.42 ps (an input to a hit-table macro), +132.3 ps register to register, BC hold +0.39 ps (an input to a bank's write data), no slew, cap or fanout violation. Stage times to global routing 32 minutes, peak 2.2 GB. Stopped at the start of detailed routing | as for S | `make pnr` (run F_loop) |
 | gate-level test from X, layout-size netlist | PASS in both builds on this revision's synthesized netlists (ICGx4 gates on every macro row), cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit. On the revision before, S also passed on a copy of its netlist after clock tree synthesis, and six faults put into copies of the netlists and of one RAM model each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle after reset | `make gls` |
 
 Sustained input with the output always ready and the input always valid, in
@@ -292,10 +292,12 @@ must stay below 40,000.
   the 320 ps slew limit after clock tree synthesis (35 were with the x1 cell).
   Eight pins were over it by at most 25 ps, on clock buffer inputs and data
   nets. The layout report does not check slew.
-- The full-size layout of the critical loop (run F_loop) has been
-  synthesized and floorplanned only. Placement and routing have not run,
-  because only one layout may run at a time on the shared machine, so no
-  routed layout times the 1,024-bit pending registers and encoders yet.
+- The full-size layout of the critical loop (run F_loop) ran on this
+  revision through global routing, with no setup, hold or slew violation at
+  WC and BC, and was stopped at the start of detailed routing before the
+  landing. No routed layout times the 1,024-bit pending registers and
+  encoders yet, and the router's DRC and the timing after detailed routing
+  are not measured.
 - The port budgets of the loop partition are set by class (20% or 60% of the
   period outside) from the logic each neighbor has between the port and its
   flops. They are not taken from a timed layout of the neighbors.
