@@ -106,9 +106,10 @@ and emit units have testbenches of their own in `dv/tests/`.
 ## Measured results
 
 Each figure names the make target that measured it. Figures are from this
-revision unless the row says otherwise. The layouts, whose runs take most of
-the machine for hours, are from the revision before the access-following RAM
-gates.
+revision unless the row says otherwise. The layouts of S and F at 128 hits a
+frame, whose runs take most of the machine for hours, are from the revision
+before the access-following RAM gates. The full-size loop layout is from this
+revision.
 
 | figure | value | target | measured by |
 |---|---|---|---|
