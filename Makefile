@@ -217,7 +217,7 @@ clean:
 synth:
 	$(MAKE) -C syn synth
 
-# layout at 256 hits a frame, outside CI
+# layouts of every unit of both builds, outside CI
 .PHONY: pnr
 pnr:
 	$(MAKE) -C syn pnr

@@ -16,11 +16,6 @@ package hrl_pkg;
   localparam int unsigned CH_W = 4;
   localparam int unsigned BIN_W = 3;
   localparam int unsigned HIT_W = 4;
-`elsif HRL_LAYOUT
-  // layout size: 128 hits a frame, full channel and bin count
-  localparam int unsigned CH_W = 8;
-  localparam int unsigned BIN_W = 6;
-  localparam int unsigned HIT_W = 7;
 `else
   localparam int unsigned CH_W = 8;
   localparam int unsigned BIN_W = 6;

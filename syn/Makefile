@@ -8,8 +8,9 @@ PNR_ROOT := $(HRL_ROOT)/build/pnr
 CELLS_ROOT := $(HRL_ROOT)/build/cells
 
 BUILDS := F S
-LOOP_BUILDS := F
-PNR_RUNS := $(BUILDS) $(addsuffix _loop,$(LOOP_BUILDS))
+UNITS_F := loop ingest emit hitbuf ctl
+UNITS_S := loop ingest emit ctl
+PNR_RUNS := $(addprefix F_,$(UNITS_F)) $(addprefix S_,$(UNITS_S))
 NUM_CORES ?= 4
 STA ?= sta
 OPENROAD ?= openroad
@@ -23,13 +24,13 @@ flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 results = $(SYN_ROOT)/$(1)/results/asap7/hrl_$(call lower,$(1))/base
 
-# A layout run is a build at the reduced size or, named F_loop, the loop partition (hrl_loop) of a
-# build at full size. Both take the build's own config and SDC.
+# A layout run, named build_unit (F_loop), lays out one unit of hrl_top at full size as its own
+# top, from the build's config and SDC.
 run_build = $(firstword $(subst _, ,$(1)))
+run_unit = $(word 2,$(subst _, ,$(1)))
 pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(call run_build,$(1))).mk \
-	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) \
-	$(if $(filter %_loop,$(1)),HRL_UNIT=loop HRL_SIZE=full,HRL_SIZE=layout)
+	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_UNIT=$(call run_unit,$(1))
 
 # last flow step of a layout run, floorplan to stop before placement
 PNR_STEP ?= finish
@@ -38,11 +39,11 @@ PNR_STEP ?= finish
 # stops at the netlist because the SDC finds the reset synchronizer only in a flat design.
 cells_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(1)).mk \
-	WORK_HOME=$(CELLS_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_SIZE=layout \
+	WORK_HOME=$(CELLS_ROOT)/$(1) NUM_CORES=$(NUM_CORES) \
 	SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
 .PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
-	pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(BUILDS)) macros \
+	pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) macros \
 	$(addprefix pnr-stages-,$(PNR_RUNS)) gate-audit $(addprefix gate-audit-,$(BUILDS)) \
 	pnr-cells $(addprefix pnr-cells-,$(BUILDS))
 
@@ -69,7 +70,7 @@ $(addprefix sta-,$(BUILDS)): sta-%:
 	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/hrl_sta.tcl > $(SYN_ROOT)/$*/sta.log 2>&1
 	cat $(SYN_ROOT)/$*/summary.txt
 
-# Detailed routing of one build takes over 17 GB, so the runs are laid out one at a time.
+# Detailed routing of one unit takes up to 20 GB, so the units are laid out one at a time.
 .NOTPARALLEL: pnr
 
 # every layout run to the final report
@@ -128,13 +129,7 @@ $(addprefix pnr-stages-,$(PNR_RUNS)): pnr-stages-%:
 	  printf '%-6s %-28s %12s %10d\n' $* $$(basename $$log .log) $$elapsed $$((peak / 1024)); \
 	done
 
-# synthesis alone at the layout size, for the gate-level test without a layout
-$(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(PNR_ROOT)/$*
-	cd $(PNR_ROOT)/$* && $(call pnr_flow,$*) synth > $(PNR_ROOT)/$*/synth.log 2>&1
-
-# Memory macros by shape at both sizes, from elaboration alone. The shapes used must be exactly
+# Memory macros by shape, from elaboration alone. The shapes used must be exactly
 # those that the build's config lists.
 MACRO_ROOT := $(HRL_ROOT)/build/macros
 YOSYS ?= yosys
@@ -146,20 +141,16 @@ macros:
 	@mkdir -p $(MACRO_ROOT)
 	@status=0; \
 	for build in $(BUILDS); do \
-	  lower=$$(echo $$build | tr FS fs); used=""; \
-	  for size in full layout; do \
-	    defines="-D SYNTHESIS"; [ $$size = full ] || defines="$$defines -D HRL_LAYOUT"; \
-	    (cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(MACRO_ROOT)/$${build}_$$size.log -p " \
-	      read_liberty -lib $(macro_libs); \
-	      read_slang $$defines -f rtl/hrl_$$lower.f --top hrl_top; \
-	      hierarchy -top hrl_top; \
-	      tee -q -o $(MACRO_ROOT)/$${build}_$$size.txt stat"); \
-	    counts=$$(awk '$$2 ~ /^fakeram7_/ {print $$1, $$2}' $(MACRO_ROOT)/$${build}_$$size.txt); \
-	    total=$$(echo "$$counts" | awk '{sum += $$1} END {print sum + 0}'); \
-	    echo "$$build $$size: $$total macros, $$(echo "$$counts" | paste -sd, - | sed 's/,/, /g')"; \
-	    used="$$used $$(echo "$$counts" | awk '{print $$2}')"; \
-	  done; \
-	  used=$$(echo $$used | tr ' ' '\n' | sort -u | xargs); \
+	  lower=$$(echo $$build | tr FS fs); \
+	  (cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(MACRO_ROOT)/$$build.log -p " \
+	    read_liberty -lib $(macro_libs); \
+	    read_slang -D SYNTHESIS -f rtl/hrl_$$lower.f --top hrl_top; \
+	    hierarchy -top hrl_top; \
+	    tee -q -o $(MACRO_ROOT)/$$build.txt stat"); \
+	  counts=$$(awk '$$2 ~ /^fakeram7_/ {print $$1, $$2}' $(MACRO_ROOT)/$$build.txt); \
+	  total=$$(echo "$$counts" | awk '{sum += $$1} END {print sum + 0}'); \
+	  echo "$$build: $$total macros, $$(echo "$$counts" | paste -sd, - | sed 's/,/, /g')"; \
+	  used=$$(echo "$$counts" | awk '{print $$2}' | sort -u | xargs); \
 	  listed=$$(sed -n 's/^HRL_MACROS = //p' $(SYN_DIR)/config_$$lower.mk | tr ' ' '\n' | sort -u | xargs); \
 	  if [ "$$used" != "$$listed" ]; then \
 	    echo "FAIL build $$build uses $$used, config_$$lower.mk lists $$listed"; status=1; \
@@ -194,7 +185,7 @@ $(addprefix gate-audit-,$(BUILDS)): gate-audit-%:
 	  select -assert-none @cone w:*.rdata %i"
 	@echo "gate-audit $*: no clock-gate enable depends on RAM read data"
 
-# standard cells and macros per module at the layout size
+# standard cells and macros per module
 pnr-cells: $(addprefix pnr-cells-,$(BUILDS))
 
 $(addprefix pnr-cells-,$(BUILDS)): pnr-cells-%:

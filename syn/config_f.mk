@@ -1,5 +1,4 @@
 HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
-HRL_SIZE ?= full
 HRL_UNIT ?= top
 
 export DESIGN_NAME = hrl_top
@@ -8,31 +7,26 @@ export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(HRL_ROOT)/,$(filter %.sv,$(file < $(HRL_ROOT)/rtl/hrl_f.f)))
 
-# the loop partition is laid out on its own at full size
-ifeq ($(HRL_UNIT),loop)
-export DESIGN_NAME = hrl_loop
-export DESIGN_NICKNAME = hrl_f_loop
-else ifneq ($(HRL_UNIT),top)
-$(error HRL_UNIT must be top or loop)
+# A unit of hrl_top is laid out on its own, as its own top, from this config and SDC.
+HRL_UNITS = loop ingest emit hitbuf ctl
+ifneq ($(HRL_UNIT),top)
+ifeq ($(filter $(HRL_UNIT),$(HRL_UNITS)),)
+$(error HRL_UNIT must be top or one of $(HRL_UNITS))
+endif
+export DESIGN_NAME = hrl_$(HRL_UNIT)
+export DESIGN_NICKNAME = hrl_f_$(HRL_UNIT)
 endif
 
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(HRL_ROOT)/syn/constraint_f.sdc
-
-# the block is laid out at 128 hits a frame, its loop partition and synthesis at full size
-ifeq ($(HRL_SIZE),layout)
-export VERILOG_DEFINES += -DHRL_LAYOUT
-else ifneq ($(HRL_SIZE),full)
-$(error HRL_SIZE must be full or layout)
-endif
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# memory macros, the shapes that hrl_ram_sp chooses at either size
-HRL_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25
+# memory macros, the shapes that hrl_ram_sp chooses
+HRL_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(HRL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HRL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -50,3 +44,10 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.55
 # wide channels keep rows between the macros, where clock buffers are placed
 export MACRO_PLACE_HALO = 5 2
+
+# The loop's cell banks are most of its area. A denser core keeps the router under 20 GB, and the
+# taller core still holds the banks in two rows of eight.
+ifeq ($(HRL_UNIT),loop)
+export CORE_UTILIZATION = 60
+export CORE_ASPECT_RATIO = 1.2
+endif
