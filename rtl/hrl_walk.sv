@@ -148,26 +148,31 @@ module hrl_walk
   assign slot_load = phase_c4 || state == WALK_LOAD;
 
   // next frame entry
-  logic             frame_ctx;
-  logic [HIT_W-1:0] frame_cand;
-  logic             frame_ready;
-  logic             frame_empty;
-  logic             idle_open;
-  logic             idle_pass;
-  logic             idle_start;
+  logic               frame_ctx;
+  logic [  HIT_W-1:0] frame_cand;
+  logic               frame_ready;
+  logic               frame_empty;
+  logic               idle_open;
+  logic               idle_pass;
+  logic               idle_start;
+  logic [NUM_CTX-1:0] cand_pending;
 
-  assign frame_ctx = ctl_walk_frame.ctx;
-  assign frame_cand = pend_walk_cand[frame_ctx];
+  // The candidate of each context is checked before the context bit from ctl picks one, so that
+  // late input drives a two-way select and not the select of the whole pending register.
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cand_pending
+    assign cand_pending[ctx] = pend_walk_cand_valid[ctx]
+        && pend_walk_pending[ctx][pend_walk_cand[ctx]];
+  end
+
+  assign frame_ctx   = ctl_walk_frame.ctx;
+  assign frame_cand  = pend_walk_cand[frame_ctx];
   assign frame_empty = ctl_walk_frame.hits == '0;
-  assign frame_ready = ctl_walk_frame_valid
-      && !frame_empty
-      && pend_walk_cand_valid[frame_ctx]
-      && pend_walk_pending[frame_ctx][frame_cand];
+  assign frame_ready = ctl_walk_frame_valid && !frame_empty && cand_pending[frame_ctx];
 
   // While a take pulse is out, ctl still shows the frame just taken.
-  assign idle_open = state == WALK_IDLE && !take_s0;
-  assign idle_pass = idle_open && ctl_walk_frame_valid && frame_empty;
-  assign idle_start = idle_open && frame_ready;
+  assign idle_open   = state == WALK_IDLE && !take_s0;
+  assign idle_pass   = idle_open && ctl_walk_frame_valid && frame_empty;
+  assign idle_start  = idle_open && frame_ready;
 
   // neighbor geometry
   logic [CH_W-1:0] channel_up;
