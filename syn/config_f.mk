@@ -1,4 +1,4 @@
-HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+export HRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 HRL_UNIT ?= top
 
 export DESIGN_NAME = hrl_top

@@ -24,7 +24,12 @@ if {[current_design] eq "hrl_top"} {
   # rst_n is asserted asynchronously and released through hrl_reset_sync, so no port timing applies
   set_false_path -from [get_ports rst_n]
 } else {
-  source [file join [file dirname [info script]] hrl_budget.tcl]
+  # the flow reads a copy of this file from its results, so the table is found through HRL_ROOT
+  if {[info exists ::env(HRL_ROOT)]} {
+    source [file join $::env(HRL_ROOT) syn hrl_budget.tcl]
+  } else {
+    source [file join [file dirname [info script]] hrl_budget.tcl]
+  }
 
   # A unit laid out alone times its ports against one flop on its ungated clock at its edge, which
   # stands for the clock at the unit's boundary in the parent.

@@ -9,33 +9,41 @@ set budget_wire_ps 50
 
 # launch shares by the logic that the driver has between its flops or macros and the port
 #   flop     a flop of the driver, with at most a buffer tree to the port
+#   select   a flop of the driver through a multiplexer or a few gates
 #   ram      a macro read and the read multiplexer of the RAM wrapper
 #   decode   requests and gate enables decoded from the driver's flops in the cycle they are used
 #   request  a RAM request that the loop decodes from a cell bank read in the same cycle
 array set budget_launch_pct {
   flop 0.15
+  select 0.25
   ram 0.40
   decode 0.55
-  request 0.75
+  request 0.80
 }
 
-# one row per connection: net pattern, class. A unit port carries the name of its net.
+# One row per connection: net pattern, class. A unit port carries the name of its net, and the
+# first row that matches is taken.
 set budget_connections {
   {rst_n flop}
   {rst_sync_ready flop}
 
-  {ctl_ingest_enable decode}
+  {ctl_ingest_enable select}
   {ctl_ingest_cfg flop}
-  {ctl_ingest_payload_free decode}
-  {ctl_ingest_payload_segments decode}
+  {ctl_ingest_payload_free select}
+  {ctl_ingest_payload_segments select}
   {ctl_ingest_fill_grant flop}
   {ingest_ctl_* decode}
 
-  {ingest_store_* decode}
-  {ingest_pend_set_* decode}
+  {ingest_store_cell_en decode}
+  {ingest_store_cell_we decode}
+  {ingest_store_row_wdata* decode}
+  {ingest_store_bank_gate* decode}
+  {ingest_store_* select}
+  {ingest_pend_set_* select}
   {store_cell_rdata* ram}
 
   {ingest_hitbuf_* decode}
+  {walk_store_row_sel* decode}
   {walk_store_row_* request}
   {hitbuf_walk_ptr_rdata* ram}
   {emit_hitbuf_word_* decode}
