@@ -77,10 +77,30 @@ $(addprefix sta-,$(BUILDS)): sta-%:
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-report
 
+# The checksums of the RTL files of the run's unit, its config and its SDC are kept with the run,
+# and the report fails a run whose inputs have changed since. The port delays that the budget
+# table gives are compared by the report script itself, because a table row voids only the runs of
+# the two units that it joins.
+unit_files = cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -p " \
+	  read_liberty -lib $(macro_libs); \
+	  read_slang --keep-hierarchy -D SYNTHESIS $(if $(filter S_%,$(1)),-D HRL_BUILD_S) \
+	    -f rtl/hrl_$(call lower,$(call run_build,$(1))).f --top hrl_$(call run_unit,$(1)); \
+	  hierarchy -top hrl_$(call run_unit,$(1)); \
+	  tee -q -o $(2) ls" && \
+	modules=$$(sed -n 's/^  *\(hrl_[a-z_]*\).*/\1/p' $(2) | sort -u); \
+	sources=$$(for module in $$modules; do ls rtl/$$module.sv; done); \
+	packages=$$(grep -ohE '\bhrl_([a-z]+_)?pkg\b' $$sources | sort -u); \
+	echo $$sources; for package in $$packages; do echo rtl/$$package.sv; done; \
+	ls syn/config_$(call lower,$(call run_build,$(1))).mk \
+	  syn/constraint_$(call lower,$(call run_build,$(1))).sdc
+
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_ROOT)/$*
 	mkdir -p $(PNR_ROOT)/$*
+	files=$$($(call unit_files,$*,$(PNR_ROOT)/$*/modules.txt) | sort -u) && \
+	  cd $(HRL_ROOT) && sha256sum $$files > $(PNR_ROOT)/$*/inputs.sha256 && \
+	  git rev-parse HEAD > $(PNR_ROOT)/$*/revision.txt
 	cd $(PNR_ROOT)/$* && start=$$(date +%s) && \
 	  { $(call pnr_flow,$*) $(PNR_STEP) > $(PNR_ROOT)/$*/flow.log 2>&1 || \
 	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout run $* failed"; exit 1; }; } && \
@@ -102,6 +122,9 @@ pnr-report:
 	HRL_HEADER=1 $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
 	  > $(PNR_ROOT)/summary.txt; \
 	for build in $(PNR_RUNS); do \
+	  (cd $(HRL_ROOT) && sha256sum --quiet -c $(PNR_ROOT)/$$build/inputs.sha256) >> $(PNR_ROOT)/summary.txt 2>&1 || \
+	    { echo "FAIL build $$build: its inputs have changed since the run of $$(cat $(PNR_ROOT)/$$build/revision.txt 2> /dev/null)" \
+	      >> $(PNR_ROOT)/summary.txt; status=1; }; \
 	  if test -s $(PNR_ROOT)/$$build/pnr_summary.txt; then \
 	    cat $(PNR_ROOT)/$$build/pnr_summary.txt >> $(PNR_ROOT)/summary.txt; \
 	  else \

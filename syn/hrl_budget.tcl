@@ -4,15 +4,20 @@
 # receiving unit sees the launch share plus the wire allowance as its input delay. The two halves
 # of a path therefore add up to the period with the wire allowance between them. A change to a row
 # voids the layouts of both units that the connection joins.
+#
+# The allowance also covers the skew that the parent's clock tree leaves between the reference
+# clocks of two units. For hold, a receiving unit takes its inputs as changing up to that skew
+# before its own reference edge.
 
 set budget_wire_ps 50
+set budget_skew_ps 25
 
 # launch shares by the logic that the driver has between its flops or macros and the port
 #   flop     a flop of the driver, with at most a buffer tree to the port
 #   select   a flop of the driver through a multiplexer or a few gates
 #   ram      a macro read and the read multiplexer of the RAM wrapper
 #   decode   requests and gate enables decoded from the driver's flops in the cycle they are used
-#   request  a RAM request that the loop decodes from a cell bank read in the same cycle
+#   request  a RAM request that the walk chooses from its slot state and the pending registers
 array set budget_launch_pct {
   flop 0.15
   select 0.25
@@ -98,6 +103,7 @@ proc budget_apply {clock_name period reference_pin skip_ports} {
     if {[budget_is_block_port $base]} {
       set launch [expr {$period * (1.0 - $::budget_block_pct)}]
       set arrival [expr {$period * $::budget_block_pct}]
+      set min_arrival 0
     } else {
       set class [budget_class $base]
       if {$class eq ""} {
@@ -105,10 +111,11 @@ proc budget_apply {clock_name period reference_pin skip_ports} {
       }
       set launch [expr {$period * $::budget_launch_pct($class)}]
       set arrival [expr {$launch + $wire}]
+      set min_arrival [expr {-$::budget_skew_ps}]
     }
     if {$direction eq "input"} {
       set_input_delay -max $arrival -clock $clock_name -reference_pin $reference_pin $port
-      set_input_delay -min 0 -clock $clock_name -reference_pin $reference_pin $port
+      set_input_delay -min $min_arrival -clock $clock_name -reference_pin $reference_pin $port
     } else {
       set_output_delay -max [expr {$period - $launch}] -clock $clock_name \
         -reference_pin $reference_pin $port
