@@ -77,10 +77,9 @@ $(addprefix sta-,$(BUILDS)): sta-%:
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-report
 
-# The checksums of the RTL files of the run's unit, its config and its SDC are kept with the run,
-# and the report fails a run whose inputs have changed since. The port delays that the budget
-# table gives are compared by the report script itself, because a table row voids only the runs of
-# the two units that it joins.
+# The checksums of the RTL files of the run's unit and its config are kept with the run, and the
+# report fails a run whose inputs have changed since. The report script compares the port delays
+# of the run with those that the SDC and budget table give now.
 unit_files = cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -p " \
 	  read_liberty -lib $(macro_libs); \
 	  read_slang --keep-hierarchy -D SYNTHESIS $(if $(filter S_%,$(1)),-D HRL_BUILD_S) \
@@ -91,8 +90,7 @@ unit_files = cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -p " \
 	sources=$$(for module in $$modules; do ls rtl/$$module.sv; done); \
 	packages=$$(grep -ohE '\bhrl_([a-z]+_)?pkg\b' $$sources | sort -u); \
 	echo $$sources; for package in $$packages; do echo rtl/$$package.sv; done; \
-	ls syn/config_$(call lower,$(call run_build,$(1))).mk \
-	  syn/constraint_$(call lower,$(call run_build,$(1))).sdc
+	ls syn/config_$(call lower,$(call run_build,$(1))).mk
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -111,7 +109,7 @@ corner_libs = $$($(call pnr_flow,$(1)) -s print-$(2)_LIB_FILES | sed 's/^$(2)_LI
 
 # each build reads its own macro libraries
 pnr_report_build = rm -f $(PNR_ROOT)/$(1)/pnr_summary.txt; \
-	HRL_PNR_ROOT=$(PNR_ROOT) HRL_BUILD=$(1) \
+	HRL_PNR_ROOT=$(PNR_ROOT) HRL_ROOT=$(HRL_ROOT) HRL_BUILD=$(1) \
 	  HRL_LIBS_WC="$(call corner_libs,$(1),WC)" HRL_LIBS_BC="$(call corner_libs,$(1),BC)" \
 	  $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
 	  > $(PNR_ROOT)/report_$(1).log 2>&1 || status=1;

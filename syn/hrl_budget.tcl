@@ -89,37 +89,44 @@ proc budget_is_block_port {port_name} {
   return 0
 }
 
-# Sets the delays of every data port of the current unit against the clock at reference_pin. A
-# port that matches no row is an error, so no port is left untimed.
+# Returns the maximum and minimum delay of one data port, an input or output delay by direction.
+# A port that matches no row is an error, so no port is left untimed.
+proc budget_port_delays {port_name direction period} {
+  set base [regsub {\[.*$} $port_name ""]
+  if {[budget_is_block_port $base]} {
+    set launch [expr {$period * (1.0 - $::budget_block_pct)}]
+    set arrival [expr {$period * $::budget_block_pct}]
+    set min_arrival 0.0
+  } else {
+    set class [budget_class $base]
+    if {$class eq ""} {
+      error "port $port_name matches no connection of the budget table"
+    }
+    set launch [expr {$period * $::budget_launch_pct($class)}]
+    set arrival [expr {$launch + $::budget_wire_ps}]
+    set min_arrival [expr {-double($::budget_skew_ps)}]
+  }
+  if {$direction eq "input"} {
+    return [list $arrival $min_arrival]
+  }
+  return [list [expr {$period - $launch}] 0.0]
+}
+
+# Sets the delays of every data port of the current unit against the clock at reference_pin.
 proc budget_apply {clock_name period reference_pin skip_ports} {
-  set wire $::budget_wire_ps
   foreach port [get_ports *] {
     set name [get_full_name $port]
-    set base [regsub {\[.*$} $name ""]
-    if {[lsearch -exact $skip_ports $base] >= 0} {
+    if {[lsearch -exact $skip_ports [regsub {\[.*$} $name ""]] >= 0} {
       continue
     }
     set direction [get_property $port direction]
-    if {[budget_is_block_port $base]} {
-      set launch [expr {$period * (1.0 - $::budget_block_pct)}]
-      set arrival [expr {$period * $::budget_block_pct}]
-      set min_arrival 0
-    } else {
-      set class [budget_class $base]
-      if {$class eq ""} {
-        error "port $name matches no connection of the budget table"
-      }
-      set launch [expr {$period * $::budget_launch_pct($class)}]
-      set arrival [expr {$launch + $wire}]
-      set min_arrival [expr {-$::budget_skew_ps}]
-    }
+    lassign [budget_port_delays $name $direction $period] max_delay min_delay
     if {$direction eq "input"} {
-      set_input_delay -max $arrival -clock $clock_name -reference_pin $reference_pin $port
-      set_input_delay -min $min_arrival -clock $clock_name -reference_pin $reference_pin $port
+      set_input_delay -max $max_delay -clock $clock_name -reference_pin $reference_pin $port
+      set_input_delay -min $min_delay -clock $clock_name -reference_pin $reference_pin $port
     } else {
-      set_output_delay -max [expr {$period - $launch}] -clock $clock_name \
-        -reference_pin $reference_pin $port
-      set_output_delay -min 0 -clock $clock_name -reference_pin $reference_pin $port
+      set_output_delay -max $max_delay -clock $clock_name -reference_pin $reference_pin $port
+      set_output_delay -min $min_delay -clock $clock_name -reference_pin $reference_pin $port
     }
   }
 }

@@ -151,6 +151,37 @@ if {[llength $failures] != 0} {
   write_summary $work_dir {}
 }
 
+# The port delays of the run must be those that the budget table gives today, because a change to
+# a row voids the runs of both units that it joins.
+proc check_port_delays {build sdc_path} {
+  set text [read_text $sdc_path]
+  if {![regexp -line {^create_clock .*-period (\S+)} $text -> period]} {
+    fail "no clock period in $sdc_path"
+    return
+  }
+  set pattern {^set_(input|output)_delay (\S+) .*-(max|min) .*\[get_ports \{(\S+)\}\]$}
+  set changed 0
+  foreach {line direction value limit port} [regexp -all -inline -line $pattern $text] {
+    if {[catch {budget_port_delays $port $direction $period} expected]} {
+      fail "build $build: $expected"
+      return
+    }
+    set index [expr {$limit eq "max" ? 0 : 1}]
+    if {abs([lindex $expected $index] - $value) > 0.01} {
+      incr changed
+      if {$changed == 1} {
+        fail "build $build port $port has $limit $direction delay $value, the budget table now gives [lindex $expected $index]"
+      }
+    }
+  }
+  if {$changed > 1} {
+    fail "build $build has [expr {$changed - 1}] more port delays that the budget table has changed"
+  }
+}
+
+source [file join $::env(HRL_ROOT) syn hrl_budget.tcl]
+check_port_delays $build $results_dir/6_final.sdc
+
 # final design with its extracted parasitics
 read_db $results_dir/6_final.odb
 read_sdc $results_dir/6_final.sdc
