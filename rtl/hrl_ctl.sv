@@ -1,7 +1,11 @@
 module hrl_ctl
   import hrl_pkg::*;
 #(
+`ifdef HRL_BUILD_S
+    parameter build_e BUILD = BUILD_S
+`else
     parameter build_e BUILD = BUILD_F
+`endif
 ) (
     input logic clk,
     input logic rst_n,

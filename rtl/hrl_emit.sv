@@ -2,7 +2,11 @@ module hrl_emit
   import hrl_pkg::*;
   import hrl_emit_pkg::*;
 #(
+`ifdef HRL_BUILD_S
+    parameter build_e BUILD = BUILD_S,
+`else
     parameter build_e BUILD = BUILD_F,
+`endif
     parameter int unsigned OUT_W = (BUILD == BUILD_F) ? AXIS_OUT_F_W : AXIS_OUT_S_W
 ) (
     input  logic                                 clk,

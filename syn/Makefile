@@ -17,17 +17,21 @@ OPENROAD ?= openroad
 
 lower = $(shell echo $(1) | tr FS fs)
 
+# A layout or unit synthesis run, named build_unit (F_loop), takes one unit of hrl_top at full
+# size as its own top, from the build's config and SDC.
+run_build = $(firstword $(subst _, ,$(1)))
+run_unit = $(word 2,$(subst _, ,$(1)))
+run_top = hrl_$(or $(call run_unit,$(1)),top)
+
+# a synthesis run is a build (F) or a unit of it (F_ingest)
 # yosys abc can hang with a long TMPDIR
 flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(1)).mk \
-	WORK_HOME=$(SYN_ROOT)/$(1) NUM_CORES=$(NUM_CORES)
+	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(call run_build,$(1))).mk \
+	WORK_HOME=$(SYN_ROOT)/$(1) NUM_CORES=$(NUM_CORES) \
+	$(if $(call run_unit,$(1)),HRL_UNIT=$(call run_unit,$(1)))
 
 results = $(SYN_ROOT)/$(1)/results/asap7/hrl_$(call lower,$(1))/base
 
-# A layout run, named build_unit (F_loop), lays out one unit of hrl_top at full size as its own
-# top, from the build's config and SDC.
-run_build = $(firstword $(subst _, ,$(1)))
-run_unit = $(word 2,$(subst _, ,$(1)))
 pnr_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_DIR)/config_$(call lower,$(call run_build,$(1))).mk \
 	WORK_HOME=$(PNR_ROOT)/$(1) NUM_CORES=$(NUM_CORES) HRL_UNIT=$(call run_unit,$(1))
@@ -42,14 +46,18 @@ cells_flow = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 	WORK_HOME=$(CELLS_ROOT)/$(1) NUM_CORES=$(NUM_CORES) \
 	SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
 
-.PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix sta-,$(BUILDS)) clean \
+SYNTH_RUNS := $(BUILDS) $(PNR_RUNS)
+
+.PHONY: synth $(addprefix synth-,$(SYNTH_RUNS)) $(addprefix sta-,$(SYNTH_RUNS)) clean \
 	pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) macros \
 	$(addprefix pnr-stages-,$(PNR_RUNS)) gate-audit $(addprefix gate-audit-,$(BUILDS)) \
 	pnr-cells $(addprefix pnr-cells-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
 
-$(addprefix synth-,$(BUILDS)): synth-%:
+# A unit run (synth-F_ingest) synthesizes one unit as its own top, as its layout run does, and
+# times its ports against the budget table.
+$(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYN_ROOT)/$*
 	cd $(SYN_ROOT)/$* && $(call flow,$*) clean_synth > /dev/null
@@ -59,12 +67,12 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile sta-$*
 
 # slow corner timing of the synthesized netlist
-$(addprefix sta-,$(BUILDS)): sta-%:
+$(addprefix sta-,$(SYNTH_RUNS)): sta-%:
 	cd $(SYN_ROOT)/$* && \
-	  HRL_BUILD=$* \
+	  HRL_BUILD=$* HRL_TOP=$(call run_top,$*) \
 	  HRL_LIBS="$$($(call flow,$*) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
 	  HRL_NETLIST=$(call results,$*)/1_2_yosys.v \
-	  HRL_SDC=$(SYN_DIR)/constraint_$(call lower,$*).sdc \
+	  HRL_SDC=$(SYN_DIR)/constraint_$(call lower,$(call run_build,$*)).sdc \
 	  HRL_SECONDS=$$(cat $(SYN_ROOT)/$*/synth_seconds.txt) \
 	  HRL_OUT=$(SYN_ROOT)/$* \
 	  $(STA) -no_init -no_splash -exit $(SYN_DIR)/hrl_sta.tcl > $(SYN_ROOT)/$*/sta.log 2>&1
@@ -199,4 +207,4 @@ $(addprefix pnr-cells-,$(BUILDS)): pnr-cells-%:
 	  $(CELLS_ROOT)/$*/reports/asap7/hrl_$(call lower,$*)/base/synth_stat.txt
 
 clean:
-	rm -rf $(SYN_ROOT)/F $(SYN_ROOT)/S $(PNR_ROOT) $(CELLS_ROOT)
+	rm -rf $(addprefix $(SYN_ROOT)/,$(SYNTH_RUNS)) $(PNR_ROOT) $(CELLS_ROOT)

@@ -24,14 +24,20 @@ if {[current_design] eq "hrl_top"} {
   # rst_n is asserted asynchronously and released through hrl_reset_sync, so no port timing applies
   set_false_path -from [get_ports rst_n]
 } else {
-  source [file join [file dirname [info script]] hrl_budget.tcl]
+  # The flow reads a copy of this file from its results folder, so the table is looked up next to
+  # SDC_FILE where that is set.
+  set sdc_dir [file dirname [info script]]
+  if {[info exists ::env(SDC_FILE)]} {
+    set sdc_dir [file dirname $::env(SDC_FILE)]
+  }
+  source [file join $sdc_dir hrl_budget.tcl]
 
   # A unit laid out alone times its ports against one flop on its ungated clock at its edge, which
   # stands for the clock at the unit's boundary in the parent.
   array set unit_reference {
     hrl_loop u_walk.walk_ctl_active*/CLK
     hrl_ingest u_parse.ready_s1*/CLK
-    hrl_emit u_axis.out_valid*/CLK
+    hrl_emit u_axis.m_axis_tvalid*/CLK
     hrl_hitbuf walk_ctx_s1*/CLK
     hrl_ctl out_of_reset_s1*/CLK
   }

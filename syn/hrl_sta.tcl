@@ -4,17 +4,26 @@ set out_dir $::env(HRL_OUT)
 foreach lib $::env(HRL_LIBS) {
   read_liberty $lib
 }
+set top hrl_top
+if {[info exists ::env(HRL_TOP)]} {
+  set top $::env(HRL_TOP)
+}
 read_verilog $::env(HRL_NETLIST)
-link_design hrl_top
+link_design $top
 read_sdc $::env(HRL_SDC)
 
 # the reset tree is one unbuffered net before placement, so only data pins are timed here
 # and recovery, removal and paths from the reset synchronizer wait for the buffered tree
 set sta_recovery_removal_checks_enabled 0
 set reset_sync [get_cells -hierarchical u_reset_sync*]
-set reset_data_ends [llength [find_timing_paths -path_delay max -from $reset_sync \
-  -group_path_count 100000 -endpoint_path_count 1]]
-set_false_path -from $reset_sync
+set reset_data_ends 0
+if {[llength $reset_sync] > 0} {
+  set reset_data_ends [llength [find_timing_paths -path_delay max -from $reset_sync \
+    -group_path_count 100000 -endpoint_path_count 1]]
+  set_false_path -from $reset_sync
+} elseif {$top eq "hrl_top"} {
+  error "no reset synchronizer in hrl_top"
+}
 
 # cell count and area
 set cell_count 0
@@ -92,14 +101,81 @@ foreach pin [get_pins -of_objects [get_cells -hierarchical *u_icg]] {
     lappend gate_enables $pin
   }
 }
-if {[llength $gate_enables] == 0} {
+set gate_slack none
+if {[llength $gate_enables] > 0} {
+  set gate_slack [worst_slack_of [find_timing_paths -path_delay max -to $gate_enables \
+    -group_path_count 1]]
+} elseif {$top eq "hrl_top"} {
   error "no clock-gate enable pin found"
 }
-set gate_slack [worst_slack_of [find_timing_paths -path_delay max -to $gate_enables \
-  -group_path_count 1]]
+
+# A unit's ports are grouped by the row of the budget table that times them, the first row whose
+# pattern matches, as in budget_apply.
+proc budget_row {port_name} {
+  if {[budget_is_block_port $port_name]} {
+    return {block block}
+  }
+  foreach row $::budget_connections {
+    if {[string match [lindex $row 0] $port_name]} {
+      return $row
+    }
+  }
+  return {none none}
+}
+
+set row_lines {}
+set period [get_property [get_clocks clk] period]
+if {$top ne "hrl_top"} {
+  set rows {}
+  foreach port [get_ports *] {
+    set base [regsub {\[.*$} [get_full_name $port] ""]
+    if {$base eq "clk"} {
+      continue
+    }
+    set row [budget_row $base]
+    set direction [get_property $port direction]
+    if {![dict exists $rows $row]} {
+      dict set rows $row [dict create input {} output {}]
+    }
+    dict with rows $row {
+      lappend $direction $port
+    }
+  }
+  foreach row [dict keys $rows] {
+    set inputs [dict get $rows $row input]
+    set outputs [dict get $rows $row output]
+    set slacks {}
+    if {[llength $inputs] > 0} {
+      foreach path_end [find_timing_paths -path_delay max -from $inputs -group_path_count 1] {
+        lappend slacks [get_property $path_end slack]
+      }
+    }
+    if {[llength $outputs] > 0} {
+      foreach path_end [find_timing_paths -path_delay max -to $outputs -group_path_count 1] {
+        lappend slacks [get_property $path_end slack]
+      }
+    }
+    set slack none
+    set margin ""
+    if {[llength $slacks] > 0} {
+      set slack [tcl::mathfunc::min {*}$slacks]
+    }
+    if {$slack ne "none"} {
+      set margin [format "%.1f%%" [expr {100.0 * $slack / $period}]]
+      set slack [format "%.1f" $slack]
+    }
+    lassign $row pattern class
+    set direction [expr {[llength $inputs] > 0 ? "in" : ""}]
+    if {[llength $outputs] > 0} {
+      set direction [string trimleft "$direction/out" /]
+    }
+    lappend row_lines [format "%-30s %-8s %-6s %5d %9s %7s" $pattern $class $direction \
+      [expr {[llength $inputs] + [llength $outputs]}] $slack $margin]
+  }
+}
 
 set summary [open $out_dir/summary.txt w]
-puts $summary "build $build, ASAP7 slow corner (RVT SS), clock clk 2083 ps, netlist after synthesis"
+puts $summary "build $build, top $top, ASAP7 slow corner (RVT SS), clock clk 2083 ps, netlist after synthesis"
 puts $summary [format "synthesis wall time       %s s" $::env(HRL_SECONDS)]
 puts $summary [format "standard cells            %d" $cell_count]
 puts $summary [format "flops                     %d" $flop_count]
@@ -113,6 +189,14 @@ puts $summary [format "total negative slack      %.1f ps" [total_negative_slack 
 puts $summary [format "worst gate enable slack   %s, %d enables" $gate_slack [llength $gate_enables]]
 puts $summary [format "worst hold slack (ideal)  %s" $hold_slack]
 puts $summary [format "reset data endpoints      %d, not timed before placement" $reset_data_ends]
+if {[llength $row_lines] > 0} {
+  puts $summary ""
+  puts $summary "worst port paths by budget row, ideal clocks"
+  puts $summary [format "%-30s %-8s %-6s %5s %9s %7s" row class dir bits slack_ps period]
+  foreach line $row_lines {
+    puts $summary $line
+  }
+}
 puts $summary ""
 puts $summary "worst endpoints"
 puts $summary "slack_ps levels  startpoint -> endpoint"
