@@ -65,6 +65,9 @@ module hrl_ingest_commit
   logic          [CELL_ADDR_W-1:0] addr_c1;
   logic                            collision_c1;
   logic                            cell_write_c1;
+  bank_gate_t                      read_sel_c0;
+  bank_gate_t                      write_sel_c1;
+  bank_gate_t                      cell_valid_c1;
 
   assign head_hit_c0 = queue_commit_entry.hit;
   assign head_summary_c0 = fill_summary_t'(head_hit_c0[SummaryW-1:0]);
@@ -110,9 +113,11 @@ module hrl_ingest_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_c1 <= 1'b0;
+      write_sel_c1 <= '0;
       ingest_ctl_fill_done <= 1'b0;
     end else begin
       valid_c1 <= read_c0;
+      write_sel_c1 <= read_sel_c0;
       ingest_ctl_fill_done <= end_c0;
     end
   end
@@ -133,10 +138,23 @@ module hrl_ingest_commit
   end
 
   // collision check
+  // The cell of the write is selected by a one-hot flop loaded with the read, so the bank read
+  // data, which returns late in the cycle from the loop, passes only an AND-OR to the ports.
+  always_comb begin
+    read_sel_c0 = '0;
+    read_sel_c0[commit_ctx_c0][read_bank_c0] = read_c0;
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_cell_ctx
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cell_bank
+      assign cell_valid_c1[ctx][bank] = store_cell_rdata[ctx][bank].valid;
+    end
+  end
+
   assign bank_c1 = cell_bank(hit_c1.channel, hit_c1.bin);
   assign addr_c1 = cell_addr(hit_c1.channel, hit_c1.bin);
-  assign collision_c1 = store_cell_rdata[ctx_c1][bank_c1].valid;
-  assign cell_write_c1 = valid_c1 && !collision_c1;
+  assign collision_c1 = |(write_sel_c1 & cell_valid_c1);
+  assign cell_write_c1 = |(write_sel_c1 & ~cell_valid_c1);
 
   // cell bank access
   assign ingest_store_cell_en = read_c0 || cell_write_c1;
@@ -163,19 +181,7 @@ module hrl_ingest_commit
   // bank gates
   // The read term is read_c0 decoded from the head flops. The write term does not wait for the
   // collision check, which is bank read data, so a dropped write still opens its bank.
-  bank_gate_t bank_gate_c0;
-
-  always_comb begin
-    bank_gate_c0 = '0;
-    if (read_c0) begin
-      bank_gate_c0[commit_ctx_c0][read_bank_c0] = 1'b1;
-    end
-    if (valid_c1) begin
-      bank_gate_c0[ctx_c1][bank_c1] = 1'b1;
-    end
-  end
-
-  assign ingest_store_bank_gate = bank_gate_c0;
+  assign ingest_store_bank_gate = read_sel_c0 | write_sel_c1;
 
   // pointer table row
   if (HasPayload) begin : g_ptr

@@ -10,26 +10,30 @@ set budget_wire_ps 50
 # launch shares by the logic that the driver has between its flops or macros and the port
 #   flop     a flop of the driver, with at most a buffer tree to the port
 #   ram      a macro read and the read multiplexer of the RAM wrapper
+#   relay    a neighbor's flop passed on through one gate of the driver
 #   decode   requests and gate enables decoded from the driver's flops in the cycle they are used
 #   request  a RAM request that the loop decodes from a cell bank read in the same cycle
 array set budget_launch_pct {
   flop 0.15
+  relay 0.35
   ram 0.40
   decode 0.55
   request 0.75
 }
 
-# one row per connection: net pattern, class. A unit port carries the name of its net.
+# One row per connection: net pattern, class. A unit port carries the name of its net.
+# ctl_ingest_enable is store_ctl_init_busy gated by a flop of ctl, and ingest passes it on to
+# s_axis_tready in the same cycle, so it is a relay. Every ingest_ctl_ port is a flop of ingest.
 set budget_connections {
   {rst_n flop}
   {rst_sync_ready flop}
 
-  {ctl_ingest_enable decode}
+  {ctl_ingest_enable relay}
   {ctl_ingest_cfg flop}
   {ctl_ingest_payload_free decode}
   {ctl_ingest_payload_segments decode}
   {ctl_ingest_fill_grant flop}
-  {ingest_ctl_* decode}
+  {ingest_ctl_* flop}
 
   {ingest_store_* decode}
   {ingest_pend_set_* decode}

@@ -206,7 +206,8 @@ module hrl_power_checker
 
     // commit
     add(flops, loaded, $bits(u_ingest.u_commit.ingest_ctl_fill_req) + $bits(
-        u_ingest.u_commit.valid_c1) + $bits(u_ingest.u_commit.ingest_ctl_fill_done), 1'b1);
+        u_ingest.u_commit.valid_c1) + $bits(u_ingest.u_commit.write_sel_c1) + $bits(
+        u_ingest.u_commit.ingest_ctl_fill_done), 1'b1);
     add(flops, loaded, $bits(u_ingest.u_commit.ctx_granted_c0),
         u_ingest.u_commit.ctl_ingest_fill_grant || u_ingest.u_commit.end_c0);
     add(flops, loaded, $bits(u_ingest.u_commit.commit_ctx_c0), u_ingest.u_commit.end_c0);
