@@ -864,7 +864,7 @@ Other runs
      - SymbiYosys proofs on the walk and on emit at the small size
        (``formal/``)
    * - ``make mutants``
-     - the 30 deliberate test bugs of ``dv/mutants/table.md``, each applied
+     - the 29 deliberate test bugs of ``dv/mutants/table.md``, each applied
        to a copy of the RTL and run against its named case
    * - ``make power``
      - OpenSTA ``report_power`` on the synthesized netlist of each build with

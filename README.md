@@ -124,7 +124,7 @@ revision.
 | macro clock enables per cycle | 0.88 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load. The revision before gave 5.56, 2.62, 39.29 and 27.33 | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 348 line points, 99.7% of 572 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
-| deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| deliberate test bugs (29 one-line RTL mutants) | all 29 killed, none equivalent, none waived, in the last run, which was before the collision check of commit changed and M35 left the table. Not run on this revision | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | CI run, clean clone, empty HOME | passed in 1,405 s on this 8-core machine with nothing else running (1,351 s in an earlier run of this revision's RTL, 1,084 s in the CI of the landing before) | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the four deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |

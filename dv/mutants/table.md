@@ -9,7 +9,8 @@ hrl-mutants-4 --control 0 --datapath 1` in its place. The script picks the lines
 seeded random source and the fault from a fixed list of operators, and classifies each line as
 control or datapath. `make mutants` applies each row to its own copy of `rtl/` and runs the named
 test case there. A row is removed only when it does not build or its line is gone. Later draws only
-add rows.
+add rows. Row M35 left the table when the collision check of commit moved to a one-hot cell
+select, which removed its line.
 
 | id | file:line | old text | new text | kind | test |
 |---|---|---|---|---|---|
@@ -37,7 +38,6 @@ add rows.
 | M32 | rtl/hrl_ctl.sv:140 | `out_of_reset_s1 <= 1'b1;` | `out_of_reset_s1 <= 1'b0;` | control | F/smoke |
 | M33 | rtl/hrl_emit_axis.sv:106 | `emit_ctl_frame_done   <= taken && out_beat.side.frame_last;` | `emit_ctl_frame_done   <= taken \|\| out_beat.side.frame_last;` | control | F/smoke |
 | M34 | rtl/hrl_ingest_parse.sv:289 | `frame_overflow_next = 1'b1;` | `frame_overflow_next = 1'b0;` | control | F/overflow_keep |
-| M35 | rtl/hrl_ingest_commit.sv:136 | `assign collision_c1 = store_cell_rdata[ctx_c1][bank_c1].valid;` | `assign collision_c1 = 1'b0;` | datapath | F/smoke |
 | M37 | rtl/hrl_emit_read.sv:276 | `item_push_data.hit = 1'b1;` | `item_push_data.hit = 1'b0;` | datapath | F/smoke |
 | M38 | rtl/hrl_ctl.sv:378 | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 - done_hits_s0;` | `reserved_hits_s1 <= reserved_hits_s1 + take_hits_s0 + done_hits_s0;` | datapath | F/drain_topology |
 | M39 | rtl/hrl_ingest_commit.sv:150 | `assign ingest_store_row_ctx = ctx_c1;` | `assign ingest_store_row_ctx = 1'b1;` | datapath | F/smoke |
