@@ -92,9 +92,6 @@ instances.
    * - instance
      - module
      - contains
-   * - ``u_reset_sync``
-     - hrl_reset_sync
-     -
    * - ``u_ingest``
      - hrl_ingest
      - parse, commit queue and commit
@@ -110,10 +107,13 @@ instances.
      - rings, frame queue, divider and output stream
    * - ``u_ctl``
      - hrl_ctl
-     - sequencing and registers
+     - ``u_reset_sync`` (hrl_reset_sync), sequencing and registers
 
-RAMs, clock gates and the reset synchronizer sit behind ``hrl_ram_sp``,
-``hrl_clkgate`` and ``hrl_reset_sync``. The commit queue of ingest and the
+``hrl_top`` contains only these instances and their wiring, so every gate of
+the block is in the layout of one unit. The reset synchronizer is placed in
+``hrl_ctl``, which drives the synchronized reset rst_sync_n to the other
+units. RAMs, clock gates and the reset synchronizer sit behind
+``hrl_ram_sp``, ``hrl_clkgate`` and ``hrl_reset_sync``. The commit queue of ingest and the
 frame queue of emit are both instances of ``hrl_ram_fifo``.
 
 Frame flow

@@ -1104,11 +1104,12 @@ ctl to store and pend
    * - signal
      - type
      - description
-   * - rst_sync_ready
+   * - rst_sync_n
      - logic
-     - from hrl_reset_sync, a flop copy of the synchronized reset, high from
-       the first cycle out of reset. ctl drives pready from it, so the reset
-       net reaches reset pins only
+     - synchronized reset from hrl_reset_sync in ctl to the reset pins of
+       every other unit. A flop copy of it inside ctl (rst_sync_ready), high
+       from the first cycle out of reset, drives pready, so the reset net
+       reaches reset pins only
    * - store_ctl_init_busy
      - level
      - INIT in progress, high from the first cycle after reset for

@@ -7,9 +7,9 @@ module hrl_ctl
     parameter build_e BUILD = BUILD_F
 `endif
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic rst_sync_ready,
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n,
 
     // ingest
     output logic                                 ctl_ingest_enable,
@@ -126,6 +126,7 @@ module hrl_ctl
   logic drain_valid_s0;
   logic [DRAIN_W-1:0] drain_cycles_s0;
 
+  logic rst_sync_ready;
   logic out_of_reset_s1;
   logic ctl_ingest_fill_grant_s1;
   logic ctl_store_scrub_start_s1;
@@ -135,10 +136,20 @@ module hrl_ctl
   logic ctl_walk_frame_valid_s1;
   frame_desc_t ctl_walk_frame_s1;
 
+  // reset synchronizer
+  // The block's synchronizer sits in ctl, which drives rst_sync_n to the other units, so that
+  // hrl_top holds wiring alone and every gate is in the layout of a unit.
+  hrl_reset_sync u_reset_sync (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rst_sync_n    (rst_sync_n),
+      .rst_sync_ready(rst_sync_ready)
+  );
+
   // parsing is held and the pend clock gates are open until the first edge after reset, so that
   // the gated flops are cleared by a clock edge even when the reset net never had a falling edge
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       out_of_reset_s1 <= 1'b0;
     end else if (!out_of_reset_s1) begin
       out_of_reset_s1 <= 1'b1;
@@ -226,8 +237,8 @@ module hrl_ctl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       for (int x = 0; x < NUM_CTX; x++) begin
         ctx_state_s1[x] <= CTX_FREE;
       end
@@ -241,8 +252,8 @@ module hrl_ctl
   end
 
   // settle counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       for (int x = 0; x < NUM_CTX; x++) begin
         settle_count_s1[x] <= '0;
       end
@@ -260,8 +271,8 @@ module hrl_ctl
   end
 
   // frame descriptors and scrub requests
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       for (int x = 0; x < NUM_CTX; x++) begin
         frame_desc_s1[x] <= '0;
         scrub_rows_s1[x] <= '0;
@@ -276,8 +287,8 @@ module hrl_ctl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       scrub_wait_s1 <= '0;
     end else begin
       for (int x = 0; x < NUM_CTX; x++) begin
@@ -290,24 +301,24 @@ module hrl_ctl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       scrub_busy_s1 <= 1'b0;
     end else if (scrub_start_s0 || store_ctl_scrub_done) begin
       scrub_busy_s1 <= scrub_start_s0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       ctl_store_scrub_start_s1 <= 1'b0;
     end else if (scrub_start_s0 || ctl_store_scrub_start_s1) begin
       ctl_store_scrub_start_s1 <= scrub_start_s0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       ctl_store_scrub_ctx_s1  <= 1'b0;
       ctl_store_scrub_hits_s1 <= '0;
     end else if (scrub_start_s0) begin
@@ -324,8 +335,8 @@ module hrl_ctl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       ctl_pend_clear_all_s1 <= '0;
     end else if (pend_clear_s0 != ctl_pend_clear_all_s1) begin
       ctl_pend_clear_all_s1 <= pend_clear_s0;
@@ -333,16 +344,16 @@ module hrl_ctl
   end
 
   // fill order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       ctl_ingest_fill_grant_s1 <= 1'b0;
     end else if (fill_grant_s0 || ctl_ingest_fill_grant_s1) begin
       ctl_ingest_fill_grant_s1 <= fill_grant_s0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       fill_seq_s1 <= '0;
       first_frame_s1 <= 1'b1;
     end else if (ingest_ctl_fill_done) begin
@@ -354,8 +365,8 @@ module hrl_ctl
   // walk order
   assign walk_ctx_s0 = walk_ctl_frame_take ? !walk_ctx_s1 : walk_ctx_s1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       walk_ctx_s1 <= 1'b0;
     end else if (walk_ctl_frame_take) begin
       walk_ctx_s1 <= walk_ctx_s0;
@@ -374,8 +385,8 @@ module hrl_ctl
   assign emit_room_s0 = (emit_frames_s1 + EMIT_COUNT_W'(walk_ctl_frame_take))
       < (EMIT_LIMIT + EMIT_COUNT_W'(emit_ctl_frame_done));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       reserved_hits_s1 <= '0;
       emit_frames_s1   <= '0;
     end else if (walk_ctl_frame_take || emit_ctl_frame_done) begin
@@ -389,16 +400,16 @@ module hrl_ctl
   assign walk_valid_s0 = (ctx_state_s0[walk_ctx_s0] == CTX_READY) && ring_room_s0 && emit_room_s0;
   assign walk_load_s0  = walk_valid_s0 && (walk_ctl_frame_take || !ctl_walk_frame_valid_s1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       ctl_walk_frame_valid_s1 <= 1'b0;
     end else if (walk_valid_s0 != ctl_walk_frame_valid_s1) begin
       ctl_walk_frame_valid_s1 <= walk_valid_s0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       ctl_walk_frame_s1 <= '0;
     end else if (walk_load_s0) begin
       ctl_walk_frame_s1 <= frame_desc_s1[walk_ctx_s0];
@@ -421,8 +432,8 @@ module hrl_ctl
   end
 
   // drain from take to release, both cycles counted
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       for (int x = 0; x < NUM_CTX; x++) begin
         drain_count_s1[x] <= '0;
       end
@@ -454,7 +465,7 @@ module hrl_ctl
       .DRAIN_W(DRAIN_W)
   ) u_regs (
       .clk                        (clk),
-      .rst_n                      (rst_n),
+      .rst_n                      (rst_sync_n),
       .rst_sync_ready             (rst_sync_ready),
       .psel                       (psel),
       .penable                    (penable),

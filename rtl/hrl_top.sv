@@ -37,7 +37,6 @@ module hrl_top
 );
 
   logic rst_sync_n;
-  logic rst_sync_ready;
 
   // ingest and ctl
   logic ctl_ingest_enable;
@@ -110,14 +109,6 @@ module hrl_top
   logic [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments;
   logic emit_ctl_cluster_sent;
   logic emit_ctl_cluster_collision;
-
-  // reset
-  hrl_reset_sync u_reset_sync (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rst_sync_n    (rst_sync_n),
-      .rst_sync_ready(rst_sync_ready)
-  );
 
   // ingest
   hrl_ingest #(
@@ -283,8 +274,8 @@ module hrl_top
       .BUILD(BUILD)
   ) u_ctl (
       .clk                        (clk),
-      .rst_n                      (rst_sync_n),
-      .rst_sync_ready             (rst_sync_ready),
+      .rst_n                      (rst_n),
+      .rst_sync_n                 (rst_sync_n),
       .ctl_ingest_enable          (ctl_ingest_enable),
       .ctl_ingest_cfg             (ctl_ingest_cfg),
       .ctl_ingest_payload_free    (ctl_ingest_payload_free),

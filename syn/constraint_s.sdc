@@ -8,7 +8,7 @@ set data_inputs [all_inputs -no_clocks]
 if {[current_design] eq "hrl_top"} {
   # The parent balances its clock tree against the insertion delay of this block, so port delays
   # are taken from the clock at the reset synchronizer, a register of the tree like any other.
-  set io_reference [lindex [get_pins u_reset_sync.*/CLK] 0]
+  set io_reference [lindex [get_pins u_ctl.u_reset_sync.*/CLK] 0]
   if {$io_reference eq ""} {
     error "no reset synchronizer clock pin to time the ports against"
   }
@@ -50,8 +50,14 @@ if {[current_design] eq "hrl_top"} {
     error "no single port reference $unit_reference($unit) in $unit"
   }
 
-  # the synchronized reset is timed for recovery and removal like any other input
-  budget_apply clk $clk_period $io_reference {clk}
+  # The synchronized reset is timed for recovery and removal like any other input. ctl takes the
+  # block's rst_n into the reset synchronizer, so there rst_n is a false path as in hrl_top.
+  set untimed_ports {clk}
+  if {$unit eq "hrl_ctl"} {
+    lappend untimed_ports rst_n
+    set_false_path -from [get_ports rst_n]
+  }
+  budget_apply clk $clk_period $io_reference $untimed_ports
 }
 
 # port drive and load

@@ -26,7 +26,7 @@ array set budget_launch_pct {
 # s_axis_tready in the same cycle, so it is a relay. Every ingest_ctl_ port is a flop of ingest.
 set budget_connections {
   {rst_n flop}
-  {rst_sync_ready flop}
+  {rst_sync_n flop}
 
   {ctl_ingest_enable relay}
   {ctl_ingest_cfg flop}

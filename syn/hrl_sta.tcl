@@ -15,14 +15,14 @@ read_sdc $::env(HRL_SDC)
 # the reset tree is one unbuffered net before placement, so only data pins are timed here
 # and recovery, removal and paths from the reset synchronizer wait for the buffered tree
 set sta_recovery_removal_checks_enabled 0
-set reset_sync [get_cells -hierarchical u_reset_sync*]
+set reset_sync [get_cells -hierarchical *u_reset_sync.*]
 set reset_data_ends 0
 if {[llength $reset_sync] > 0} {
   set reset_data_ends [llength [find_timing_paths -path_delay max -from $reset_sync \
     -group_path_count 100000 -endpoint_path_count 1]]
   set_false_path -from $reset_sync
-} elseif {$top eq "hrl_top"} {
-  error "no reset synchronizer in hrl_top"
+} elseif {$top in {hrl_top hrl_ctl}} {
+  error "no reset synchronizer in $top"
 }
 
 # cell count and area

@@ -4,7 +4,7 @@ module hrl_ctl_checker
     parameter build_e BUILD = BUILD_F
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic rst_sync_n,
 
     // verilator lint_off UNUSEDSIGNAL
     // the checker binds to every port of hrl_ctl and uses only some of them
@@ -129,11 +129,11 @@ module hrl_ctl_checker
       && !ctx_scrub_due[take_ctx] && (ctx_settled[take_ctx] >= CYCLE_W'(SETTLE_CYCLES - 1))
       && ring_room && !walk_ctl_frame_take;
 
-  // clocked properties start one cycle after reset so that rst_n stays a pure asynchronous net.
-  // The reference state can start random and, without a falling reset edge at time zero, is only
-  // cleared at the first clock edge, so that edge is never checked.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // clocked properties start one cycle after reset so that rst_sync_n stays a pure asynchronous
+  // net. The reference state can start random and, without a falling reset edge at time zero, is
+  // only cleared at the first clock edge, so that edge is never checked.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       checks_armed <= 1'b0;
     end else begin
       checks_armed <= 1'b1;
@@ -147,8 +147,8 @@ module hrl_ctl_checker
   assign checks_on = checks_armed && clocked;
 
   // values of the previous cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       prior_fill_req <= 1'b0;
       prior_clear_all <= '0;
       prior_frame_held <= 1'b0;
@@ -170,8 +170,8 @@ module hrl_ctl_checker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       fills_done <= '0;
       frames_taken <= '0;
       frames_emitted <= '0;
@@ -382,13 +382,13 @@ module hrl_ctl_checker
   // the reset. Both power up random, so the check starts at the first edge.
   always_comb begin
     if (clocked) begin
-      if (!rst_n) begin
+      if (!rst_sync_n) begin
         assert_apb_ready_in_reset : assert (!pready);
       end else if (psel && penable) begin
         assert_apb_ready : assert (pready);
       end
       if (pslverr) begin
-        assert_apb_error_in_access : assert (psel && penable && rst_n);
+        assert_apb_error_in_access : assert (psel && penable && rst_sync_n);
         if (!pwrite) begin
           assert_apb_error_reads_zero : assert (prdata == '0);
         end

@@ -393,9 +393,9 @@ module hrl_power_checker
     if (rst_sync_n) begin
       flops  = 0;
       loaded = 0;
-      add(flops, loaded, $bits(u_reset_sync.release_first_q) + $bits(u_reset_sync.release_last_q),
-          1'b1);
-      add(flops, loaded, $bits(u_reset_sync.ready_q), !u_reset_sync.ready_q);
+      add(flops, loaded, $bits(u_ctl.u_reset_sync.release_first_q) + $bits(
+          u_ctl.u_reset_sync.release_last_q), 1'b1);
+      add(flops, loaded, $bits(u_ctl.u_reset_sync.ready_q), !u_ctl.u_reset_sync.ready_q);
       add_pend(flops, loaded);
       add_idstore(flops, loaded);
       add_ingest(flops, loaded);
