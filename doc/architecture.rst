@@ -83,7 +83,7 @@ Units
        registers and counters
 
 The units of the walk loop are grouped in ``hrl_loop``, so that the loop can
-be laid out on its own (see Loop partition). ``hrl_top`` holds the following
+be laid out on its own (see Layout partitions). ``hrl_top`` holds the following
 instances.
 
 .. list-table::
@@ -983,104 +983,253 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
      - decoded from ctx_state_s1 and out_of_reset_s1 of hrl_ctl. It is
        high in reset so that the gated flops see an edge while reset is held
 
-Loop partition
---------------
+Layout partitions
+-----------------
+
+The block is laid out unit by unit at full size. Each instance of
+``hrl_top`` (``u_ingest``, ``g_hitbuf.u_hitbuf`` in F, ``u_loop``, ``u_emit``
+and ``u_ctl``) is laid out on its own with its module as the top, from the
+same RTL, config and SDC (``make -C syn pnr-F_loop`` and the like). The block
+is laid out at 128 hits a frame.
 
 The loop that limits the walk runs from a cell bank read through the
 neighbor choice and the pending register's encoder to the next bank access.
 ``hrl_loop`` (``rtl/hrl_loop.sv``) holds the units of that loop,
-``u_idstore``, ``g_pend[0]``, ``g_pend[1]`` and ``u_walk``, and ``hrl_top``
-instantiates it as ``u_loop``. The block is laid out at 128 hits a frame,
-and the loop is laid out on its own at full size with ``hrl_loop`` as the
-top module, from the same RTL. Laid out alone, the loop keeps the 10
-hit-number flops of walk_emit_hit, which synthesis of ``hrl_top`` removes
-because emit does not read them.
+``u_idstore``, ``g_pend[0]``, ``g_pend[1]`` and ``u_walk``. Laid out alone,
+the loop keeps the 10 hit-number flops of walk_emit_hit, which synthesis of
+``hrl_top`` removes because emit does not read them.
 
-The ports are timed against the clock pin of the flop that drives
-walk_ctl_active, which stands in for the reset synchronizer of the block as
-a register at the edge of the clock tree. Each port leaves to the
-neighboring unit a share of the period that follows from what that unit has
-between the port and its own flops. A neighbor that launches or captures at
-a flop or macro pin, at most one gate or multiplexer away, takes 20%. A
-neighbor with more logic takes 60%. Every minimum delay is 0, and no path of
-the partition is a false path. The same SDC times the block and the
-partition, and it chooses between them by the name of the top module.
+Port timing
+^^^^^^^^^^^
+
+A unit times its ports against the clock pin of one flop on its ungated
+clock, which stands for the clock at the unit's boundary in the parent, as
+the reset synchronizer does for ``hrl_top``.
 
 .. list-table::
    :header-rows: 1
 
-   * - ports
-     - direction
-     - inside the partition
-     - neighbor
-     - share outside
-   * - rst_n
-     - in
-     - reset pins of every flop
-     - last flop of hrl_reset_sync
-     - 20%
-   * - ctl_pend_clear_all, ctl_store_scrub_start, ctl_store_scrub_ctx,
-       ctl_store_scrub_hits, ctl_walk_frame_valid, ctl_walk_frame
-     - in
-     - logic
-     - flops of hrl_ctl
-     - 20%
-   * - ctl_pend_gate_en
-     - in
-     - clock gate enable
-     - decoded from the context state and reset flops of hrl_ctl
-     - 60%
-   * - ingest_store_bank_gate
-     - in
-     - clock gate enables
-     - flop of hrl_ctl ORed with the commit request decoded in ingest
-     - 60%
-   * - ingest_store_cell_ctx, ingest_store_cell_bank,
-       ingest_store_cell_addr, ingest_store_cell_wdata,
-       ingest_store_row_en, ingest_store_row_ctx, ingest_store_row_addr,
-       ingest_pend_set_en, ingest_pend_set_hit
-     - in
-     - access multiplexers and pending register logic
-     - commit flops, at most one multiplexer or gate
-     - 20%
-   * - ingest_store_cell_en, ingest_store_cell_we, ingest_store_row_wdata
-     - in
-     - access multiplexers
-     - collision check on store_cell_rdata
-     - 60%
-   * - hitbuf_walk_ptr_rdata
-     - in
-     - walk flops
-     - pointer table macro and read multiplexer
-     - 60%
-   * - store_cell_rdata
-     - out
-     - bank macro and read multiplexer
-     - collision check, back in on the cell enables
-     - 60%
-   * - store_ctl_init_busy, store_ctl_scrub_done, walk_ctl_frame_take,
-       walk_ctl_release, walk_ctl_release_ctx, walk_ctl_active
-     - out
-     - flops
-     - logic of hrl_ctl
-     - 60%
-   * - walk_emit_frame_start, walk_emit_frame, walk_emit_hit_valid,
-       walk_emit_hit, walk_emit_frame_end
-     - out
-     - flops
-     - logic of hrl_emit
-     - 60%
-   * - walk_store_row_en, walk_store_row_ctx, walk_store_row_addr,
-       walk_store_row_sel
-     - out
-     - walk logic
-     - row decode of the pointer table (F), as for the hit table inside
-     - 20%
+   * - unit
+     - reference flop
+   * - hrl_loop
+     - walk_ctl_active in ``u_walk``
+   * - hrl_ingest
+     - ready_s1 in ``u_parse``
+   * - hrl_hitbuf
+     - walk_ctx_s1
+   * - hrl_emit
+     - m_axis_tvalid in ``u_axis``
+   * - hrl_ctl
+     - out_of_reset_s1
 
-The collision check of a commit is the one path that leaves the partition
-and comes back in the same cycle. It starts at a bank macro, leaves on
-store_cell_rdata, selects the bank's valid bit in ``hrl_ingest_commit`` and
-returns on ingest_store_cell_en, ingest_store_cell_we and the collision bit
-of ingest_store_row_wdata. With 60% outside at both ends, each half inside
-gets 40% of the period and ingest keeps 20%. The whole hit-table row takes
-the 60%, although only its collision bit is late.
+Every connection between two units takes its split of the period from one
+row of ``syn/hrl_budget.tcl``, which the SDC reads for both units. The row
+is chosen by the net name, which every unit port carries. The driving unit
+has the launch share of the row's class from the reference clock to its
+port. The receiving unit has the rest of the period less a wire allowance of
+50 ps. The block's own ports keep 30% of the period outside the block, as in
+``hrl_top``. Every minimum delay is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - launch share
+     - logic of the driver before the port
+   * - flop
+     - 15%
+     - a flop, with at most a buffer tree
+   * - relay
+     - 35%
+     - a neighbor's flop passed on through one gate
+   * - ram
+     - 40%
+     - a macro read and the read multiplexer of the RAM wrapper
+   * - decode
+     - 55%
+     - requests and gate enables decoded from flops in the cycle of use
+   * - request
+     - 75%
+     - a RAM request that the loop decodes from a cell bank read
+
+rst_sync_n, from the synchronizer in ``hrl_ctl``, is a flop row at every
+unit. The block's rst_n enters only ``hrl_ctl`` and is a false path there,
+as in ``hrl_top``. A path that passes straight through a unit counts for
+both of its rows.
+
+The collision check of a commit is the one path that leaves a unit and
+comes back in the same cycle. It leaves the loop on store_cell_rdata (ram)
+and returns on ingest_store_cell_en, ingest_store_cell_we and the collision
+bit of ingest_store_row_wdata (decode), so ingest has 263 ps (12.6%) for it.
+``hrl_ingest_commit`` selects the cell's valid bit with a one-hot flop and an
+AND-OR for this reason.
+
+Unit synthesis
+^^^^^^^^^^^^^^
+
+``make -C syn synth-F_ingest`` and the like synthesize one unit alone and
+time it at WC with ideal clocks against the table. The loop was not
+synthesized alone by this target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - unit
+     - cells
+     - flops
+     - macros
+     - worst slack, register to register (ps)
+     - worst slack, ports (ps)
+   * - F
+     - ingest
+     - 7,365
+     - 1,110
+     - 24
+     - 805.2
+     - 78.3
+   * - F
+     - hitbuf
+     - 5,235
+     - 829
+     - 32
+     - 1,707.6
+     - 182.6
+   * - F
+     - emit
+     - 20,433
+     - 3,165
+     - 16
+     - 960.2
+     - 207.5
+   * - F
+     - ctl
+     - 3,477
+     - 585
+     - 0
+     - 1,085.8
+     - 146.3
+   * - S
+     - ingest
+     - 6,570
+     - 828
+     - 16
+     - 1,028.0
+     - 78.7
+   * - S
+     - emit
+     - 17,602
+     - 2,658
+     - 12
+     - 991.2
+     - 207.5
+   * - S
+     - ctl
+     - 3,577
+     - 576
+     - 0
+     - 1,067.1
+     - 145.7
+
+The worst port path of each row, the lower of F and S, is listed below at
+the end that was synthesized. A flop row leaves its driver 312 ps, of which
+the clock to output delay of a flop with asynchronous reset takes 80 to
+110 ps before sizing, so no flop row has more than about 10% at its driver.
+The rst_n and rst_sync_n rows have no timed path before placement, because
+the reset tree is timed for recovery and removal only after it is buffered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - class
+     - driver, slack (ps)
+     - receiver, slack (ps)
+   * - ctl_ingest_enable
+     - relay
+     - ctl, 336.3
+     - ingest, 641.3
+   * - ctl_ingest_cfg
+     - flop
+     - ctl, 186.6
+     - ingest, 1,627.0
+   * - ctl_ingest_payload_free, ctl_ingest_payload_segments (F)
+     - decode
+     - ctl, 747.7
+     - ingest, 400.0
+   * - ctl_ingest_fill_grant
+     - flop
+     - ctl, 207.5
+     - ingest, 500.7
+   * - ingest_ctl\_*
+     - flop
+     - ingest, 199.3
+     - ctl, 760.8
+   * - ingest_store\_*
+     - decode
+     - ingest, 78.3
+     - loop
+   * - ingest_pend_set\_*
+     - decode
+     - ingest, 930.9
+     - loop
+   * - store_cell_rdata
+     - ram
+     - loop
+     - ingest, 78.3
+   * - ingest_hitbuf\_* (F)
+     - decode
+     - ingest, 914.0
+     - hitbuf, 453.8
+   * - walk_store_row\_* (F)
+     - request
+     - loop
+     - hitbuf, 182.6
+   * - hitbuf_walk_ptr_rdata (F)
+     - ram
+     - hitbuf, 429.8
+     - loop
+   * - emit_hitbuf_word\_* (F)
+     - decode
+     - emit, 391.7
+     - hitbuf, 524.2
+   * - hitbuf_emit_word_rdata (F)
+     - ram
+     - hitbuf, 427.7
+     - emit, 1,042.0
+   * - ctl_pend_gate_en
+     - decode
+     - ctl, 934.1
+     - loop
+   * - ctl_pend_clear_all
+     - flop
+     - ctl, 207.5
+     - loop
+   * - ctl_store_scrub\_*
+     - flop
+     - ctl, 190.3
+     - loop
+   * - store_ctl\_*
+     - flop
+     - loop
+     - ctl, 336.3
+   * - ctl_walk_frame, ctl_walk_frame_valid
+     - flop
+     - ctl, 145.7
+     - loop
+   * - walk_ctl\_*
+     - flop
+     - loop
+     - ctl, 819.2
+   * - walk_emit\_*
+     - flop
+     - loop
+     - emit, 636.4
+   * - emit_ctl\_*
+     - flop
+     - emit, 207.5
+     - ctl, 747.7
+   * - block ports
+     - 30% outside
+     - ingest 641.3, emit 1,124.5, ctl 368.5
+     -

@@ -265,7 +265,7 @@ reset and a TBIN_SHIFT write in mid-frame.
      - The loop partition, the one unit layout, times its ports against
        the clock pin of the flop that drives walk_ctl_active, with port
        budgets that follow from the neighboring units' flops (Horley-TCE
-       architecture, Loop partition). The SDC of each build takes this
+       architecture, Layout partitions). The SDC of each build takes this
        reference when the partition is the top module.
      - make pnr (run F_loop). Only synthesis and floorplan have run.
    * - R4-6

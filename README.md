@@ -299,9 +299,15 @@ must stay below 40,000.
   landing. No routed layout times the 1,024-bit pending registers and
   encoders yet, and the router's DRC and the timing after detailed routing
   are not measured.
-- The port budgets of the loop partition are set by class (20% or 60% of the
-  period outside) from the logic each neighbor has between the port and its
-  flops. They are not taken from a timed layout of the neighbors.
+- The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
+  from the logic each driver has before the port. They are not taken from a
+  timed layout of the neighbors. After unit synthesis (`make -C syn
+  synth-F_ingest` and the like, every unit but the loop) every row meets its
+  budget, but the commit collision check in ingest has only 78.3 ps
+  (3.8%) because the round trip leaves ingest 263 ps, the pointer table
+  request of hitbuf (walk_store_row_) has 182.6 ps (8.8%), and every flop row
+  has at most about 10% at its driver. Wires and clock skew are not yet in
+  these figures (doc/architecture.rst, Layout partitions).
 - Most of the power at 10% load is the leakage of the fakeram Liberty
   models (13.4 mW of 17.7 mW in F), which the clock gates cannot reduce. The
   larger number of smaller macros chosen to fit the arrays raised it from
