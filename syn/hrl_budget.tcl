@@ -15,29 +15,33 @@ set budget_skew_ps 25
 # launch shares by the logic that the driver has between its flops or macros and the port
 #   flop     a flop of the driver, with at most a buffer tree to the port
 #   select   a flop of the driver through a multiplexer or a few gates
+#   relay    a neighbor's flop passed on through one gate of the driver
 #   ram      a macro read and the read multiplexer of the RAM wrapper
 #   decode   requests and gate enables decoded from the driver's flops in the cycle they are used
 #   request  a RAM request that the walk chooses from its slot state and the pending registers
 array set budget_launch_pct {
   flop 0.15
   select 0.25
+  relay 0.35
   ram 0.40
   decode 0.55
   request 0.80
 }
 
 # One row per connection: net pattern, class. A unit port carries the name of its net, and the
-# first row that matches is taken.
+# first row that matches is taken. ctl_ingest_enable is store_ctl_init_busy gated by a flop of ctl,
+# and ingest passes it on to s_axis_tready in the same cycle, so it is a relay. The payload rows
+# of ctl carry emit's frame done through to ingest.
 set budget_connections {
   {rst_n flop}
-  {rst_sync_ready flop}
+  {rst_sync_n flop}
 
-  {ctl_ingest_enable select}
+  {ctl_ingest_enable relay}
   {ctl_ingest_cfg flop}
-  {ctl_ingest_payload_free select}
-  {ctl_ingest_payload_segments select}
+  {ctl_ingest_payload_free decode}
+  {ctl_ingest_payload_segments decode}
   {ctl_ingest_fill_grant flop}
-  {ingest_ctl_* decode}
+  {ingest_ctl_* flop}
 
   {ingest_store_cell_en decode}
   {ingest_store_cell_we decode}

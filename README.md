@@ -124,7 +124,7 @@ revision.
 | macro clock enables per cycle | 0.88 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load. The revision before gave 5.56, 2.62, 39.29 and 27.33 | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 348 line points, 99.7% of 572 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
-| deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| deliberate test bugs (29 one-line RTL mutants) | all 29 killed, none equivalent, none waived, in the last run, which was before the collision check of commit changed and M35 left the table. Not run on this revision | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | CI run, clean clone, empty HOME | passed in 1,405 s on this 8-core machine with nothing else running (1,351 s in an earlier run of this revision's RTL, 1,084 s in the CI of the landing before) | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the four deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
@@ -299,9 +299,15 @@ must stay below 40,000.
   landing. No routed layout times the 1,024-bit pending registers and
   encoders yet, and the router's DRC and the timing after detailed routing
   are not measured.
-- The port budgets of the loop partition are set by class (20% or 60% of the
-  period outside) from the logic each neighbor has between the port and its
-  flops. They are not taken from a timed layout of the neighbors.
+- The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
+  from the logic each driver has before the port. They are not taken from a
+  timed layout of the neighbors. After unit synthesis (`make -C syn
+  synth-F_ingest` and the like, every unit but the loop) every row meets its
+  budget, but the commit collision check in ingest has only 78.3 ps
+  (3.8%) because the round trip leaves ingest 263 ps, the pointer table
+  request of hitbuf (walk_store_row_) has 182.6 ps (8.8%), and every flop row
+  has at most about 10% at its driver. Wires and clock skew are not yet in
+  these figures (doc/architecture.rst, Layout partitions).
 - Most of the power at 10% load is the leakage of the fakeram Liberty
   models (13.4 mW of 17.7 mW in F), which the clock gates cannot reduce. The
   larger number of smaller macros chosen to fit the arrays raised it from
