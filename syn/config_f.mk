@@ -44,10 +44,3 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.55
 # wide channels keep rows between the macros, where clock buffers are placed
 export MACRO_PLACE_HALO = 5 2
-
-# The loop's cell banks are most of its area. A denser core keeps the router under 20 GB, and the
-# taller core still holds the banks in two rows of eight.
-ifeq ($(HRL_UNIT),loop)
-export CORE_UTILIZATION = 60
-export CORE_ASPECT_RATIO = 1.2
-endif

@@ -10,7 +10,8 @@ seeded random source and the fault from a fixed list of operators, and classifie
 control or datapath. `make mutants` applies each row to its own copy of `rtl/` and runs the named
 test case there. A row is removed only when it does not build or its line is gone. Later draws only
 add rows. Row M35 left the table when the collision check of commit moved to a one-hot cell
-select, which removed its line.
+select, which removed its line, and row M42 was drawn with `--seed hrl-mutants-5 --control 0
+--datapath 1` in its place.
 
 | id | file:line | old text | new text | kind | test |
 |---|---|---|---|---|---|
@@ -43,3 +44,4 @@ select, which removed its line.
 | M39 | rtl/hrl_ingest_commit.sv:150 | `assign ingest_store_row_ctx = ctx_c1;` | `assign ingest_store_row_ctx = 1'b1;` | datapath | F/smoke |
 | M40 | rtl/hrl_hitbuf.sv:96 | `if (fill_ptr_req[ctx]) begin` | `if (!(fill_ptr_req[ctx])) begin` | control | F/smoke |
 | M41 | rtl/hrl_ingest_parse.sv:303 | `samples_left_next = samples_left_s1 - SamplesPerWord;` | `samples_left_next = samples_left_s1 + SamplesPerWord;` | datapath | F/smoke |
+| M42 | rtl/hrl_emit_div.sv:87 | `assign stage_in[stage] = step_valid[0] ? input_operand : stage_s[stage];` | `assign stage_in[stage] = step_valid[1] ? input_operand : stage_s[stage];` | datapath | F/smoke |
