@@ -6,8 +6,9 @@ FORMAL_OUT ?= $(abspath $(BUILD_DIR)/formal)
 EMIT_FORMAL_ORDER := emit_order:prove emit_order:cover
 EMIT_FORMAL_FRAMES := emit:prove emit:cover
 EMIT_FORMAL_FULL := emit:records emit:cover_frame
+EMIT_FORMAL_RESPONSE := emit_order:response_prove emit_order:response
 
-.PHONY: formal-emit formal-emit-full formal-emit-faults
+.PHONY: formal-emit formal-emit-full formal-emit-response formal-emit-faults
 
 emit_formal_jobs = for job in $(1); do \
 	  name=$${job%%:*}; task=$${job\#\#*:}; \
@@ -32,6 +33,8 @@ emit_formal_report = status=0; \
 	      note="unbounded, $$depth-induction from every state that meets all assertions"; \
 	      grep -q 'successful proof by k-induction' $$log \
 	          || { result=FAIL; note="no k-induction proof, see $$log"; };; \
+	    emit_order:response:bmc:PASS) \
+	      result=BOUNDED; note="no failure in $$depth cycles from reset, far short of the response bound, not a proof";; \
 	    *:bmc:PASS) \
 	      result=BOUNDED; note="no failure in $$depth cycles from reset, not a proof";; \
 	    emit_order:cover:cover:PASS) \
@@ -56,6 +59,13 @@ formal-emit-full:
 	@mkdir -p $(FORMAL_OUT)
 	@for job in $(EMIT_FORMAL_FULL); do ($(call emit_formal_jobs,$$job)) & done; wait
 	@$(call emit_formal_report,$(EMIT_FORMAL_FULL))
+
+# The bounded response of the order harness, outside CI. Its induction does not close, and the
+# bounded run from reset stops long before the bound, so the target fails.
+formal-emit-response:
+	@mkdir -p $(FORMAL_OUT)
+	@for job in $(EMIT_FORMAL_RESPONSE); do ($(call emit_formal_jobs,$$job)) & done; wait
+	@$(call emit_formal_report,$(EMIT_FORMAL_RESPONSE))
 
 # the deliberate faults of formal/emit_order_faults.md, one after the other, outside CI
 formal-emit-faults:

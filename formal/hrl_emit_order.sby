@@ -1,20 +1,30 @@
 [tasks]
 prove
 cover
+response_prove
+response
 
 [options]
 prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 12
+response_prove: mode prove
+response_prove: depth 1
+response: mode bmc
+response: depth 10
 
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
+response_prove: smtbmc bitwuzla
+response: smtbmc yices
 
 [script]
 prove: read_slang -DHRL_SMALL --top hrl_emit_order_formal -f files.f
 cover: read_slang -DHRL_SMALL -G COVERS=1 --top hrl_emit_order_formal -f files.f
+response_prove: read_slang -DHRL_SMALL -G RESPONSE=1 --top hrl_emit_order_formal -f files.f
+response: read_slang -DHRL_SMALL -G RESPONSE=1 --top hrl_emit_order_formal -f files.f
 prep -top hrl_emit_order_formal
 cover: chformal -assert2assume
 

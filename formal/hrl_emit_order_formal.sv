@@ -4,7 +4,9 @@ module hrl_emit_order_formal
 #(
     // The covers start from any state that meets every check, which the cover task assumes,
     // instead of from reset.
-    parameter bit COVERS = 1'b0
+    parameter bit COVERS   = 1'b0,
+    // the bounded response of A, B, K's record and F's frame record
+    parameter bit RESPONSE = 1'b0
 ) (
     input logic                            clk,
     input logic                            env_start,
@@ -1341,6 +1343,51 @@ module hrl_emit_order_formal
   always_comb begin
     if (rst_n && emit_hitbuf_word_en) begin
       payload_read_segment : assert (emit_hitbuf_word_addr.segment < SEGMENT_W'(PAYLOAD_SEGMENTS));
+    end
+  end
+
+  // Bounded response. Once F's walk has ended, and with m_axis_tready high in every cycle since,
+  // A, B, K's record and F's frame record leave within RESPONSE_CYCLES cycles. F and the frames
+  // ahead of it hold at most RECORD_RING_DEPTH hits and EMIT_FRAMES frames of ring room, and each
+  // hit and frame costs at most HIT_CYCLES and FRAME_CYCLES cycles of beats and emitter stalls.
+  localparam int unsigned HIT_CYCLES = HIT_WORDS_MAX + 12;
+  localparam int unsigned FRAME_CYCLES = 6;
+  localparam int unsigned RESPONSE_CYCLES = HIT_CYCLES * RECORD_RING_DEPTH
+      + FRAME_CYCLES * EMIT_FRAMES + DIV_LATENCY + 16;
+  localparam int unsigned RESPONSE_W = $clog2(RESPONSE_CYCLES + 1);
+
+  if (RESPONSE) begin : g_response
+    logic                  f_walk_end;
+    logic                  response_ready;
+    logic [RESPONSE_W-1:0] response_cycles;
+    logic                  response_due;
+
+    assign f_walk_end   = walk_emit_frame_end && (f_start || f_walking);
+    assign response_due = response_ready && response_cycles == RESPONSE_W'(RESPONSE_CYCLES);
+
+    // cycles since F's walk ended, while the output has been ready in each of them
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        response_ready  <= 1'b0;
+        response_cycles <= '0;
+      end else if (f_walk_end) begin
+        response_ready  <= m_axis_tready;
+        response_cycles <= RESPONSE_W'(1);
+      end else if (response_ready) begin
+        response_ready <= m_axis_tready;
+        if (!response_due) begin
+          response_cycles <= response_cycles + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && response_due) begin
+        response_a : assert (!a_exists || a_done);
+        response_b : assert (!b_exists || b_done);
+        response_k : assert (!k_picked || k_record_out && !record_second);
+        response_f : assert (f_closed);
+      end
     end
   end
 

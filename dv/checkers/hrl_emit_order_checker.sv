@@ -32,6 +32,12 @@ module hrl_emit_order_checker
   localparam int unsigned LIN_W = SEGMENT_W + SEGMENT_ADDR_W;
   localparam logic [SEGMENT_W-1:0] SEGMENT_LAST = SEGMENT_W'(PAYLOAD_SEGMENTS - 1);
 
+  // response bound of the order proof, in cycles with m_axis_tready high
+  localparam int unsigned HIT_CYCLES = HIT_WORDS_MAX + 12;
+  localparam int unsigned FRAME_CYCLES = 6;
+  localparam int unsigned RESPONSE_CYCLES = HIT_CYCLES * RECORD_RING_DEPTH
+      + FRAME_CYCLES * EMIT_FRAMES + hrl_emit_pkg::DIV_LATENCY + 16;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -76,26 +82,32 @@ module hrl_emit_order_checker
   endfunction
 
   // expected output, built from the walk events
-  item_t                                           expected           [$];
-  payload_ptr_t                                    first_side         [$];
-  frame_desc_t                                     frame_desc;
-  logic         [                 HIT_COUNT_W-1:0] cluster_size;
-  logic                                            cluster_collision;
-  logic         [                 HIT_COUNT_W-1:0] frame_clusters;
-  logic         [HIT_COUNT_W+FRAME_SEGMENTS_W-1:0] done_hits          [$];
+  item_t                                              expected           [$];
+  payload_ptr_t                                       first_side         [$];
+  frame_desc_t                                        frame_desc;
+  logic            [                 HIT_COUNT_W-1:0] cluster_size;
+  logic                                               cluster_collision;
+  logic            [                 HIT_COUNT_W-1:0] frame_clusters;
+  logic            [HIT_COUNT_W+FRAME_SEGMENTS_W-1:0] done_hits          [$];
 
   // ring places and reservations, counted from the walk events and frame_done
-  logic         [           STACK_RING_ADDR_W-1:0] stack_allocated;
-  logic         [           STACK_RING_ADDR_W-1:0] cluster_header;
-  logic         [          RECORD_RING_ADDR_W-1:0] record_slot;
-  int unsigned                                     reserved_hits;
-  int unsigned                                     frames_in_emission;
+  logic            [           STACK_RING_ADDR_W-1:0] stack_allocated;
+  logic            [           STACK_RING_ADDR_W-1:0] cluster_header;
+  logic            [          RECORD_RING_ADDR_W-1:0] record_slot;
+  int unsigned                                        reserved_hits;
+  int unsigned                                        frames_in_emission;
+
+  // ready cycles so far, and their count when each frame still in emission ended its walk
+  longint unsigned                                    ready_cycles;
+  longint unsigned                                    ended_ready        [$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected.delete();
       first_side.delete();
       done_hits.delete();
+      ended_ready.delete();
+      ready_cycles       <= 0;
       cluster_size       <= '0;
       cluster_collision  <= 1'b0;
       frame_clusters     <= '0;
@@ -197,6 +209,10 @@ module hrl_emit_order_checker
         item.record              = record;
         item.mask                = '1;
         expected.push_back(item);
+        ended_ready.push_back(ready_cycles);
+      end
+      if (m_axis_tready) begin
+        ready_cycles <= ready_cycles + 1;
       end
 
       if (walk_emit_frame_start) begin
@@ -217,6 +233,9 @@ module hrl_emit_order_checker
         if (item_last) begin
           if (expected[0].kind == ITEM_FRAME) begin
             done_hits.push_back({expected[0].hits, expected[0].segments});
+            if (ended_ready.size() != 0) begin
+              void'(ended_ready.pop_front());
+            end
           end
           void'(expected.pop_front());
         end
@@ -343,6 +362,18 @@ module hrl_emit_order_checker
         m_axis_tdata,
         beat_index,
         head.frame_seq
+    );
+
+  // Frames end their walk and leave in order, so the oldest frame whose walk has ended owns the
+  // head item. Its hits, cluster records and frame record leave within RESPONSE_CYCLES cycles
+  // with tready high, counted from the cycle in which its walk ended.
+  response_in_time :
+  assert property (ended_ready.size() != 0 |-> ready_cycles - ended_ready[0] < 64'(RESPONSE_CYCLES))
+  else
+    $error(
+        "emit order: %0d ready cycles after its frame's walk ended, the %s at the head has not left",
+        ready_cycles - ended_ready[0],
+        head.kind.name()
     );
 
   frame_done_hits :

@@ -18,7 +18,9 @@ module hrl_emit_tb
   localparam int unsigned STACK_RING_HITS = STACK_RING_DEPTH / 2;
   localparam int unsigned RING_HITS = ((BUILD == BUILD_F) && (STACK_RING_HITS < RECORD_RING_DEPTH))
       ? STACK_RING_HITS : RECORD_RING_DEPTH;
-  localparam int unsigned QUIET_LIMIT = 20000;
+  // longer than the order checker's response bound at full size, so that a stuck emitter fails
+  // that assertion before the run stops
+  localparam int unsigned QUIET_LIMIT = 400000;
 
   typedef enum int {
     READY_ALWAYS,
