@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Apply each fault of emit_order_faults.md to a copy of rtl/, run the order proof on that copy and
-the emit unit testbench with the order checker. The rows of a fault share its id."""
+the emit unit testbench with the order checker. The rows of a fault share its id. A fault that
+breaks the response is caught by the checker's response assertion, because the order proof is a
+safety proof."""
 
 import argparse
 import re
@@ -68,10 +70,10 @@ def prove(work):
     return (status.group(1) if status else "no result"), failed
 
 
-def simulate(work):
+def simulate(work, pattern):
     """Emit unit testbench in build F, run on past the first failed assertion so that the order
     checker is heard even if another checker fails first. Returns the result and the first order
-    checker message."""
+    checker message that matches pattern."""
     out = work / "emit"
     binary = out / "full_f" / "Vhrl_emit_tb"
     log = work / "unit.log"
@@ -85,7 +87,7 @@ def simulate(work):
                               "+verilator+seed+1", "+verilator+error+limit+100000"],
                              cwd=out / "full_f", stdout=text, stderr=subprocess.STDOUT)
     output = log.read_text(errors="replace")
-    message = re.search(r"emit order: [^\n]*", output)
+    message = re.search(r"emit order: " + pattern + r"[^\n]*", output)
     passed = run.returncode == 0 and re.search(r"^PASS emit", output, re.M) is not None
     return ("PASS" if passed else "FAIL"), (message.group(0) if message else None)
 
@@ -107,10 +109,12 @@ def main():
             status = 1
             continue
 
-        # caught only if the proof does not pass and the order checker fails in simulation
+        # An order fault is caught only if the proof does not pass and the order checker fails in
+        # simulation, a response fault only if the response assertion fails there.
+        response = fault["breaks"] == "response"
         result, failed = prove(work)
-        unit, message = simulate(work)
-        caught = result != "PASS" and unit == "FAIL" and message is not None
+        unit, message = simulate(work, r"\d+ ready cycles after" if response else "")
+        caught = (response or result != "PASS") and unit == "FAIL" and message is not None
         print(f"{fault['id']} {fault['breaks']}: {'caught' if caught else 'NOT CAUGHT'}, "
               f"proof {result}" + (f" ({', '.join(failed)})" if failed else "")
               + f", unit testbench {unit}" + (f" ({message[:160]})" if message else ""))
