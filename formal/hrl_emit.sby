@@ -42,6 +42,7 @@ hrl_emit_stack.sv
 hrl_emit_read.sv
 hrl_emit_axis.sv
 hrl_emit.sv
+hrl_emit_walk_env.sv
 hrl_emit_formal.sv
 
 [files]
@@ -55,4 +56,5 @@ hrl_emit_div_free.sv
 ../rtl/hrl_emit_read.sv
 ../rtl/hrl_emit_axis.sv
 ../rtl/hrl_emit.sv
+hrl_emit_walk_env.sv
 hrl_emit_formal.sv

@@ -141,94 +141,63 @@ module hrl_emit_formal
     end
   end
 
-  // ring room as ctl grants it; the emitter's own frame_done frees it, which the checks below
-  // hold to the frame record that precedes it
-  logic [ HELD_FRAMES_W-1:0] held_frames;
-  logic [  HELD_STACK_W-1:0] held_stack;
-  logic [HELD_RECORDS_W-1:0] held_records;
-  logic                      room;
-
-  assign room = held_frames < HELD_FRAMES_W'(EMIT_FRAMES)
-      && 32'(held_stack) + 2 * 32'(env_desc.hits) <= STACK_RING_DEPTH
-      && 32'(held_records) + 32'(env_desc.hits) <= RECORD_RING_DEPTH;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_frames  <= '0;
-      held_stack   <= '0;
-      held_records <= '0;
-    end else begin
-      held_frames <= held_frames + HELD_FRAMES_W'(walk_emit_frame_start)
-          - HELD_FRAMES_W'(emit_ctl_frame_done);
-      held_stack <= held_stack
-          + (walk_emit_frame_start ? HELD_STACK_W'(2 * walk_emit_frame.hits) : '0)
-          - (emit_ctl_frame_done ? HELD_STACK_W'(2 * emit_ctl_frame_hits) : '0);
-      held_records <= held_records
-          + (walk_emit_frame_start ? HELD_RECORDS_W'(walk_emit_frame.hits) : '0)
-          - (emit_ctl_frame_done ? HELD_RECORDS_W'(emit_ctl_frame_hits) : '0);
-    end
-  end
-
   // walk side
-  logic        [      SEQ_W-1:0] frames_started;
-  logic                          frame_open;
-  frame_desc_t                   frame_desc;
-  logic        [HIT_COUNT_W-1:0] hits_sent;
-  logic        [      GAP_W-1:0] since_start;
-  logic        [      GAP_W-1:0] since_hit;
-  logic                          cluster_open;
-  logic                          first_open;
-  logic                          hit_ready;
-  logic                          frame_last_hit;
-  logic                          second_side;
-  logic        [HIT_COUNT_W-1:0] frame_clusters;
-  logic                          watch_pick;
-  logic                          watch_walking;
-  logic        [      LIN_W-1:0] watch_start;
+  logic         [         SEQ_W-1:0] frames_started;
+  logic                              frame_open;
+  frame_desc_t                       frame_desc;
+  logic         [   HIT_COUNT_W-1:0] hits_sent;
+  logic         [   HIT_COUNT_W-1:0] frame_clusters;
+  logic         [         GAP_W-1:0] since_start;
+  logic         [         GAP_W-1:0] since_hit;
+  logic                              cluster_open;
+  logic                              first_open;
+  logic                              hit_ready;
+  logic         [ HELD_FRAMES_W-1:0] held_frames;
+  logic         [  HELD_STACK_W-1:0] held_stack;
+  logic         [HELD_RECORDS_W-1:0] held_records;
+  payload_ptr_t                      hit_ptr;
+  logic                              watch_pick;
+  logic                              watch_walking;
+  logic         [         LIN_W-1:0] watch_start;
 
-  always_comb begin
-    walk_emit_frame = env_desc;
-    walk_emit_frame.frame_seq = frames_started;
-    if (env_desc.abort) begin
-      walk_emit_frame.hits = '0;
-    end
-    if (!walk_emit_frame_start) begin
-      walk_emit_frame = frame_desc;
-    end
-  end
+  hrl_emit_walk_env u_walk (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .env_start            (env_start),
+      .env_desc             (env_desc),
+      .env_hit              (env_hit),
+      .env_close_first      (env_close_first),
+      .env_second           (env_second),
+      .env_close            (env_close),
+      .env_collision        (env_collision),
+      .env_ptr              (hit_ptr),
+      .env_end              (env_end),
+      .emit_ctl_frame_done  (emit_ctl_frame_done),
+      .emit_ctl_frame_hits  (emit_ctl_frame_hits),
+      .walk_emit_frame_start(walk_emit_frame_start),
+      .walk_emit_frame      (walk_emit_frame),
+      .walk_emit_hit_valid  (walk_emit_hit_valid),
+      .walk_emit_hit        (walk_emit_hit),
+      .walk_emit_frame_end  (walk_emit_frame_end),
+      .frames_started       (frames_started),
+      .frame_open           (frame_open),
+      .frame_desc           (frame_desc),
+      .hits_sent            (hits_sent),
+      .frame_clusters       (frame_clusters),
+      .since_start          (since_start),
+      .since_hit            (since_hit),
+      .cluster_open         (cluster_open),
+      .first_open           (first_open),
+      .hit_ready            (hit_ready),
+      .held_frames          (held_frames),
+      .held_stack           (held_stack),
+      .held_records         (held_records)
+  );
 
-  assign walk_emit_frame_start = env_start && !frame_open && room;
-
-  always_comb begin
-    assume (env_desc.hits <= HIT_COUNT_W'(MAX_HITS));
-    assume (env_desc.payload_segments <= FRAME_SEGMENTS_W'(FRAME_SEGMENTS_MAX));
-  end
-
-  // since_start is zero in the cycle after the start, so the first hit can come three cycles
-  // after the start, in the fourth cycle of the first walk slot
-  assign hit_ready = frame_open && hits_sent < frame_desc.hits && since_start >= GAP_W'(2)
-      && since_hit >= GAP_W'(WALK_SLOT_CYCLES);
-  assign walk_emit_hit_valid = env_hit && hit_ready;
-  assign frame_last_hit = (hits_sent + 1'b1) == frame_desc.hits;
-  assign second_side = cluster_open && !first_open;
-  assign watch_start = ring_add(watch_base, LIN_W'({hits_sent[HIT_W-1:0], 3'b000}));
-
-  // A collision hit is a cluster of its own, and the frame's last hit closes its cluster. The
-  // hit's position, charge and peak stay zero, because only the record's place is checked here.
-  always_comb begin
-    walk_emit_hit = '0;
-    walk_emit_hit.entry = !cluster_open;
-    walk_emit_hit.collision = !cluster_open && env_collision;
-    walk_emit_hit.side = second_side ? SIDE_SECOND : SIDE_FIRST;
-    walk_emit_hit.end_first = !second_side
-        && (walk_emit_hit.collision || frame_last_hit || env_close_first);
-    walk_emit_hit.second_follows = walk_emit_hit.end_first && !walk_emit_hit.collision
-        && !frame_last_hit && env_second;
-    walk_emit_hit.end_cluster = second_side ? (frame_last_hit || env_close)
-        : (walk_emit_hit.end_first && !walk_emit_hit.second_follows);
-    walk_emit_hit.ptr.words = env_words;
-    walk_emit_hit.ptr.start = watch_walking ? payload_addr_t'(watch_start) : env_payload_start;
-  end
+  // the watched frame's hit v starts at word 8v of the window
+  assign watch_start   = ring_add(watch_base, LIN_W'({hits_sent[HIT_W-1:0], 3'b000}));
+  assign hit_ptr.words = env_words;
+  assign hit_ptr.start = watch_walking ? payload_addr_t'(watch_start) : env_payload_start;
 
   // hits of other frames stay outside the watched window
   always_comb begin
@@ -237,54 +206,6 @@ module hrl_emit_formal
     if (!watch_walking) begin
       assume (ring_sub(env_payload_start, watch_base) >= LIN_W'(WATCH_WORDS));
       assume (ring_sub(env_payload_start, watch_base) <= LIN_W'(PAYLOAD_WORDS - 32'(env_words)));
-    end
-  end
-
-  // a frame of zero hits passes in one cycle, any other ends after its last hit
-  assign walk_emit_frame_end = walk_emit_frame_start ? (walk_emit_frame.hits == '0)
-      : (frame_open && hits_sent == frame_desc.hits && env_end);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frames_started <= '0;
-      frame_open     <= 1'b0;
-      hits_sent      <= '0;
-      frame_clusters <= '0;
-      since_start    <= '0;
-      since_hit      <= '1;
-      cluster_open   <= 1'b0;
-      first_open     <= 1'b0;
-    end else begin
-      if (walk_emit_frame_start) begin
-        frames_started <= frames_started + 1'b1;
-        frame_open     <= !walk_emit_frame_end;
-        hits_sent      <= '0;
-        frame_clusters <= '0;
-        since_start    <= '0;
-      end else begin
-        if (walk_emit_frame_end) begin
-          frame_open <= 1'b0;
-        end
-        if (since_start != '1) begin
-          since_start <= since_start + 1'b1;
-        end
-      end
-
-      if (walk_emit_hit_valid) begin
-        hits_sent      <= hits_sent + 1'b1;
-        frame_clusters <= frame_clusters + HIT_COUNT_W'(walk_emit_hit.entry);
-        since_hit      <= GAP_W'(1);
-        cluster_open   <= !walk_emit_hit.end_cluster;
-        first_open     <= !walk_emit_hit.end_first && (walk_emit_hit.side == SIDE_FIRST);
-      end else if (since_hit != '1) begin
-        since_hit <= since_hit + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_emit_frame_start) begin
-      frame_desc <= walk_emit_frame;
     end
   end
 

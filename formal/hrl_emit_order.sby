@@ -39,6 +39,7 @@ hrl_emit_stack.sv
 hrl_emit_read.sv
 hrl_emit_axis.sv
 hrl_emit.sv
+hrl_emit_walk_env.sv
 hrl_emit_order_formal.sv
 
 [files]
@@ -52,4 +53,5 @@ hrl_emit_div_free.sv
 ../rtl/hrl_emit_read.sv
 ../rtl/hrl_emit_axis.sv
 ../rtl/hrl_emit.sv
+hrl_emit_walk_env.sv
 hrl_emit_order_formal.sv

@@ -67,6 +67,20 @@ package hrl_emit_pkg;
   } frame_summary_t;
   /* verilator lint_on SYMRSVDWORD */
 
+  // record fields of a cluster, waiting beside its centroid division
+  typedef struct packed {
+    logic                                 collision;
+    logic                                 frame_edge;
+    logic                                 charge_zero;
+    logic [hrl_pkg::CH_W-1:0]             channel_min;
+    logic [hrl_pkg::CH_W-1:0]             channel_max;
+    logic [hrl_pkg::BIN_W-1:0]            bin_min;
+    logic [hrl_pkg::BIN_W-1:0]            bin_max;
+    logic [hrl_pkg::HIT_COUNT_W-1:0]      count;
+    logic [hrl_pkg::SAMPLE_W-1:0]         peak;
+    logic [hrl_pkg::CLUSTER_CHARGE_W-1:0] charge;
+  } cluster_side_t;
+
   // walk-side progress, counted over all frames
   typedef struct packed {
     logic [FRAME_TAG_W-1:0]                frames_started;

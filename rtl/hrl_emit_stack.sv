@@ -34,19 +34,6 @@ module hrl_emit_stack
   localparam int unsigned SIDE_COUNT_W = $clog2(SIDE_FIFO_DEPTH + 1);
   localparam int unsigned LANES = 2;
 
-  typedef struct packed {
-    logic                        collision;
-    logic                        frame_edge;
-    logic                        charge_zero;
-    logic [CH_W-1:0]             channel_min;
-    logic [CH_W-1:0]             channel_max;
-    logic [BIN_W-1:0]            bin_min;
-    logic [BIN_W-1:0]            bin_max;
-    logic [HIT_COUNT_W-1:0]      count;
-    logic [SAMPLE_W-1:0]         peak;
-    logic [CLUSTER_CHARGE_W-1:0] charge;
-  } cluster_side_t;
-
   // frame being walked
   logic            [      FRAME_TAG_W-1:0]                 frames_started;
   logic            [      FRAME_TAG_W-1:0]                 frames_ended;
