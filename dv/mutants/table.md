@@ -18,8 +18,8 @@ add rows.
 | M03 | rtl/hrl_ingest_parse.sv:262 | `hit_keep_next = hit_valid_next && (frame_complete_s1 != HitLimit);` | `hit_keep_next = hit_valid_next \|\| (frame_complete_s1 != HitLimit);` | control | F/formats |
 | M04 | rtl/hrl_emit_axis.sv:82 | `out_last <= read_axis_valid && read_axis_side.frame_last;` | `out_last <= read_axis_valid \|\| read_axis_side.frame_last;` | control | F/smoke |
 | M06 | rtl/hrl_walk.sv:287 | `if (first_onehot[index]) begin` | `if (!(first_onehot[index])) begin` | control | F/topologies |
-| M07 | rtl/hrl_emit_stack.sv:340 | `cluster_count  <= entry_s1 ? HIT_COUNT_W'(1) : cluster_count + 1'b1;` | `cluster_count  <= entry_s1 ? HIT_COUNT_W'(1) : cluster_count + 1'b0;` | control | F/topologies |
-| M08 | rtl/hrl_emit_stack.sv:253 | `header_write_s1 <= walk_emit_hit_valid && walk_emit_hit.end_first;` | `header_write_s1 <= walk_emit_hit_valid \|\| walk_emit_hit.end_first;` | control | F/topologies |
+| M07 | rtl/hrl_emit_stack.sv:342 | `cluster_count  <= entry_s1 ? HIT_COUNT_W'(1) : cluster_count + 1'b1;` | `cluster_count  <= entry_s1 ? HIT_COUNT_W'(1) : cluster_count + 1'b0;` | control | F/topologies |
+| M08 | rtl/hrl_emit_stack.sv:240 | `header_write_s1 <= walk_emit_hit_valid && walk_emit_hit.end_first;` | `header_write_s1 <= walk_emit_hit_valid \|\| walk_emit_hit.end_first;` | control | F/topologies |
 | M09 | rtl/hrl_walk.sv:363 | `assign end_first = slot_hit_s0.side == SIDE_FIRST && !neighbor_found_s3;` | `assign end_first = slot_hit_s0.side == SIDE_FIRST && neighbor_found_s3;` | control | F/topologies |
 | M11 | rtl/hrl_hitbuf.sv:98 | `ptr_req.we = 1'b1;` | `ptr_req.we = 1'b0;` | control | F/smoke |
 | M12 | rtl/hrl_walk.sv:186 | `assign row_down_ok = slot_hit_s0.position.channel != '0;` | `assign row_down_ok = slot_hit_s0.position.channel == '0;` | control | F/corners |
@@ -30,9 +30,9 @@ add rows.
 | M21 | rtl/hrl_ctl_regs.sv:116 | `mapped_s0 = 1'b1;` | `mapped_s0 = 1'b0;` | datapath | F/regs |
 | M25 | rtl/hrl_walk.sv:291 | `second_cell = second_cell \| neighbor_cell[index];` | `second_cell = second_cell & neighbor_cell[index];` | datapath | F/topologies |
 | M27 | rtl/hrl_ingest_parse.sv:478 | `pair_sum_s2[pair] <= PairSumW'(sample_low) + PairSumW'(sample_high);` | `pair_sum_s2[pair] <= PairSumW'(sample_low) - PairSumW'(sample_high);` | datapath | F/smoke |
-| M28 | rtl/hrl_emit_stack.sv:335 | `sum_bin_lo_s1 = {1'b0, entry_s1 ? '0 : moment_bin_lo} + {1'b0, product_bin_s1[MOMENT_LO_W-1:0]};` | `sum_bin_lo_s1 = {1'b1, entry_s1 ? '0 : moment_bin_lo} + {1'b0, product_bin_s1[MOMENT_LO_W-1:0]};` | datapath | F/topologies |
+| M28 | rtl/hrl_emit_stack.sv:322 | `sum_bin_lo_s1 = {1'b0, entry_s1 ? '0 : moment_bin_lo} + {1'b0, product_bin_s1[MOMENT_LO_W-1:0]};` | `sum_bin_lo_s1 = {1'b1, entry_s1 ? '0 : moment_bin_lo} + {1'b0, product_bin_s1[MOMENT_LO_W-1:0]};` | datapath | F/topologies |
 | M29 | rtl/hrl_walk.sv:233 | `assign walk_store_cell_ctx = slot_hit_s0.ctx;` | `assign walk_store_cell_ctx = 1'b0;` | datapath | F/random_mix |
-| M30 | rtl/hrl_emit_stack.sv:341 | `cluster_charge <= (entry_s1 ? '0 : cluster_charge) + CLUSTER_CHARGE_W'(charge_s1);` | `cluster_charge <= (entry_s1 ? '0 : cluster_charge) - CLUSTER_CHARGE_W'(charge_s1);` | datapath | F/smoke |
+| M30 | rtl/hrl_emit_stack.sv:343 | `cluster_charge <= (entry_s1 ? '0 : cluster_charge) + CLUSTER_CHARGE_W'(charge_s1);` | `cluster_charge <= (entry_s1 ? '0 : cluster_charge) - CLUSTER_CHARGE_W'(charge_s1);` | datapath | F/smoke |
 | M31 | rtl/hrl_ctl.sv:443 | `ctx_busy_s0[x] = (ctx_state_s1[x] != CTX_FREE);` | `ctx_busy_s0[x] = (ctx_state_s1[x] == CTX_FREE);` | control | F/smoke |
 | M32 | rtl/hrl_ctl.sv:140 | `out_of_reset_s1 <= 1'b1;` | `out_of_reset_s1 <= 1'b0;` | control | F/smoke |
 | M33 | rtl/hrl_emit_axis.sv:106 | `emit_ctl_frame_done   <= taken && out_beat.side.frame_last;` | `emit_ctl_frame_done   <= taken \|\| out_beat.side.frame_last;` | control | F/smoke |
