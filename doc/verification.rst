@@ -333,9 +333,11 @@ and no pop when empty, in ``hrl_ram_fifo_checker``), the emitter FIFOs,
 source exclusivity on every bank, the walk slot (five cycles, at most seven
 cell accesses, no bank access for a collision hit, release 5n cycles after
 take, zero gap between walks), the encoder latency, the clock gates and the
-flop enables of idle contexts, and the sequencing of contexts, emission rings
-and payload segments. Their cover properties form the cover points of the
-test plan, and ``make coverage`` fails if any is never hit. Every access to a
+flop enables of idle contexts, the sequencing of contexts, emission rings
+and payload segments, and the ready output cycles that a frame's hits and
+records may wait after its walk ends (Bounded response). Their cover
+properties form the cover points of the test plan, and ``make coverage``
+fails if any is never hit. Every access to a
 macro row must fall in a cycle in which that row's gate enable is high, every
 access to a cell bank, hit table, pointer table or payload segment in a cycle
 in which that RAM's own gate term is high, and no macro row may see a clock
@@ -504,7 +506,8 @@ latency of the centroid divider and let it return arbitrary quotients, and both 
 every hit a zero position, charge and peak, so record arithmetic is left to the emit
 unit testbench.
 
-The walk side is free within the rules of the unit interface. A frame carries 0 to
+The walk side is free within the rules of the unit interface, and both harnesses take it
+from one environment module, ``formal/hrl_emit_walk_env.sv``. A frame carries 0 to
 16 hits, a hit event comes at least five cycles after the previous one and at least
 three cycles after its frame starts, the flags of consecutive hits form legal
 clusters (a collision hit is a cluster of its own and the last hit of a frame closes
@@ -512,8 +515,9 @@ its cluster), a frame of zero hits starts and ends in one cycle, and any other f
 ends after its last hit. A frame starts only when the rings have room for it as ctl
 grants it (2n ID entries, n records, at most EMIT_FRAMES frames), and
 ``emit_ctl_frame_done`` frees the room with its hit count. m_axis_tready is free in
-every cycle. The payload model returns the address of each word as its data, so
-every output beat names the payload word it carries.
+every cycle. Each harness picks the payload pointer of every hit, so that its watched words
+lie in a window of its own. The payload model returns the address of each word as its data,
+so every output beat names the payload word it carries.
 
 Frame checks
 ~~~~~~~~~~~~
@@ -537,7 +541,8 @@ write.
        one cycle after the last beat
      - k-induction of depth 3 with 43 harness invariants
      - proven for every reachable state, queue and ring wrap-around included
-       (5.0 minutes)
+       (8.4 minutes of process time with the machine loaded, 5.0 minutes unloaded on
+       the revision before)
    * - records
      - the checks of prove, and the watched frame's record fields, its CLUSTERS
        count and the hit and segment counts of its frame_done
@@ -546,7 +551,7 @@ write.
    * - cover
      - a watched frame of three hits in two clusters, the first with both sides
      - cover of a directed run
-     - second side reached in cycle 15 (10 seconds)
+     - second side reached in cycle 15 (11 seconds)
    * - cover_frame
      - the same run to the start of the second cluster and to the frame record
      - cover of a directed run
@@ -693,19 +698,30 @@ first cycle only, so a reset during traffic is not covered either.
      - result
    * - order prove
      - 1-induction (smtbmc with bitwuzla) with 170 harness invariants and 26 checks
-     - proven for every reachable state (5.7 minutes of process time)
+     - proven for every reachable state (6.2 minutes of process time)
    * - order cover
      - cover from any state that meets every check (the checks are assumed and reset
        is left out)
-     - every cover reached by step 9 (3.0 minutes of process time)
+     - every cover reached by step 9 (3.4 minutes of process time)
+   * - order response_prove
+     - 1-induction (smtbmc with bitwuzla) with the 170 invariants, the 26 checks and the
+       four response assertions (``make formal-emit-response``)
+     - not proved, induction step fails at response_f (13 seconds)
+   * - order response
+     - bounded run from reset, depth 10 (smtbmc with yices, ``make formal-emit-response``)
+     - BOUNDED, no failure in 10 cycles, which cannot reach the bound of 1,690 cycles
+       (2.0 minutes)
 
 ``make formal`` runs the order prove and cover tasks one after the other in one lane and
 the frame prove and cover tasks in a second lane, next to the two walk tasks, so four
 solver processes run at a time. It prints the method of each result. A prove
 task passes only with a k-induction proof and a cover task only with every cover
 reached. A bounded pass prints BOUNDED and any other result FAIL, and both fail the
-target. On this revision all six results were PASS, and the target took 9.2 minutes
-(554 seconds) on the 8-core machine, with a load average of about 4.
+target. On this revision all six results were PASS. They were taken with ``make
+formal-emit`` and ``make formal-walk`` run one after the other, so that two solver
+processes ran at a time, with a load average of about 10 from other work on the 8-core
+machine. The emit lanes took 12.8 minutes and the walk tasks 8.6 minutes.
+``make formal`` itself was not run on this revision.
 
 The covers show that the rules and invariants leave room for the watched entries to
 pass a ring wrap and a full ring. Each needs the watched entry to be written, or
@@ -732,16 +748,86 @@ in F, and record_wrap_cover, rings_full_cover and frames_full_cover 11, 2 and 4 
 S. rings_full_cover is not reached in F, because the unit testbench never reserves the
 whole record ring at full size.
 
+Bounded response
+^^^^^^^^^^^^^^^^
+
+Every check above is a safety property, so an emitter that stops sending passes them. The
+order harness therefore also states a bounded response. Once F's walk has ended (the cycle of
+its ``walk_emit_frame_end``), and with m_axis_tready high in that cycle and in every cycle
+after it, A and B leave, both beats of K's record leave and F's frame record leaves within
+RESPONSE_CYCLES cycles. The harness counts the cycles since F's walk ended in
+``response_cycles`` while the output stays ready, and four immediate assertions
+(response_a, response_b, response_k, response_f) check the watched entries once the count
+reaches the bound. They are built only with the harness parameter ``RESPONSE``.
+
+The bound follows from the ring room. When F's walk ends, F and every frame ahead of it still
+hold their reservation, so at most RECORD_RING_DEPTH hits and EMIT_FRAMES frames must leave
+before F's frame record. Frames walked after F take ring room only as it is freed, so their
+ID stack and record writes, which take the RAM ports ahead of the emitter's reads, also
+number at most three per hit of ring room. Each hit and each frame is charged the cycles
+below, without any overlap between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+     - made of
+   * - per hit of ring room (HIT_CYCLES)
+     - HIT_WORDS_MAX + 12 = 20
+     - 8 payload beats, 2 beats of a cluster record (at most one cluster per hit), 2
+       cycles to read the hit on a second side, 2 cycles for the cluster's header read,
+       3 cycles lost to writes of later frames, 3 cycles of record prefetch
+   * - per frame (FRAME_CYCLES)
+     - 6
+     - 2 frame record beats, 2 walker cycles to leave and enter a frame, 2 cycles of the
+       frame queue read
+   * - once
+     - DIV_LATENCY + 16
+     - the last cluster's record through accumulation, divider, record write and
+       prefetch, the beat through issue and the output register, and 7 cycles of margin
+
+RESPONSE_CYCLES is 20 x 64 + 6 x 64 + 10 + 16 = 1,690 cycles at the formal size and
+20 x 4,096 + 6 x 4,096 + 14 + 16 = 106,526 cycles at full size. The sum is an argument
+from the design, and no tool has checked it.
+
+The property is not proved. The task ``response_prove`` (1-induction with smtbmc and
+bitwuzla, with the 170 invariants of the order proof) fails its induction step at
+response_f. No invariant ties the count to the work still ahead of F, and the harness
+leaves every ring word that it does not watch free, so a header other than K's may give
+any first-side length and a summary other than F's any cluster count. A proof needs rules
+that keep every cluster and frame ahead of F well formed and a ranking invariant over the
+walker, the item queue and the output pipeline. The task ``response`` is a bounded run
+from reset (smtbmc with yices, depth 10). It passes and prints BOUNDED. It checks the
+order properties over the first 10 cycles, but 10 cycles are far short of the bound, so
+it cannot reach the four response assertions. ``make formal-emit-response`` runs both
+tasks, outside CI, and fails.
+
+The same check runs in simulation as the concurrent assertion response_in_time of the
+order checker, in every case of ``make test`` and in the emit unit testbench. The
+checker counts the cycles with m_axis_tready high and stamps that count when each frame's
+walk ends. Frames end their walk and leave in order, so the oldest frame that has ended
+and not yet left owns the item at the head of the expected stream. The assertion fails
+when that item has not left after RESPONSE_CYCLES cycles with tready high since its
+frame's walk ended. Cycles with tready low are not counted, so under backpressure it
+checks the bound on ready cycles only. In the emit unit testbench with seed 1, the
+longest wait seen was 21,256 of 106,526 ready cycles in F at full size and 343 of 1,690
+in S at the formal size. The testbench stops a run with no beat and no walk event after
+400,000 cycles, longer than the bound at full size, so a stuck emitter fails
+response_in_time first.
+
 Deliberate test bugs
 ^^^^^^^^^^^^^^^^^^^^
 
-Four deliberate test bugs in the emit RTL show that the order proof can fail. Each is a
-change of one or two lines listed in ``formal/emit_order_faults.md``.
-``make formal-emit-faults`` applies each to its own copy of ``rtl/``, runs the order
-prove task on that copy and runs the emit unit testbench there in build F with seed 1.
-A bug is caught only if the proof does not pass and the order checker fails. The
-testbench runs on past the first failed assertion, because the emit checker fails first
-for E1.
+Five deliberate test bugs in the emit RTL show that the order proof and the order
+checker can fail. Each is a change of one or two lines listed in
+``formal/emit_order_faults.md``. ``make formal-emit-faults`` applies each to its own copy
+of ``rtl/``, runs the order prove task on that copy and runs the emit unit testbench there
+in build F with seed 1. A bug that breaks order (E1 to E4) is caught only if the proof
+does not pass and the order checker fails. E5 makes emission stall at the first ID stack
+wrap, which no safety check can see, so it is caught only if the checker's response_in_time
+assertion fails. The testbench runs on past the first failed assertion, because the emit
+checker fails first for E1.
 
 .. list-table::
    :header-rows: 1
@@ -769,7 +855,7 @@ for E1.
      - a frame is finished as soon as its summary is at the head, whatever its
        cluster count (``frame_finished = frames_read_valid``)
      - frame order
-     - not proved, induction step fails at f_exit
+     - not proved, induction step fails at f_exit and k_pop_order
      - hit_once_in_order: word 0 of the hit starting at 0x0100 expected, a frame
        record beat (0xf0080001...) seen
    * - E4
@@ -779,15 +865,27 @@ for E1.
      - not proved, induction step fails at inv_a_issued
      - hit_once_in_order: word 0 of the hit starting at 0x008e expected, beat
        0xf0f060075a5a12ac seen
+   * - E5
+     - ID stack reads of a hit at slot 0 are never issued (``&& (walker_addr != '0)`` on
+       the first side, ``&& (walker_next != '0)`` on the second), so emission stops at
+       the first ring wrap that puts a hit there
+     - response
+     - proved (PASS), because a stall breaks no safety check
+     - response_in_time: 106,526 ready cycles after the walk of its frame ended, a hit at
+       the head of the expected stream had not left. No other assertion failed
 
-All four are caught. E4 is the fault of the review below. With the earlier windows of
-eight words the order prove task passes on it (1-induction), and with windows of
-exactly the watched hit's length it does not. The proof result of each bug is a failed
-induction step at the named assertion, not a trace from reset. A bounded check of the order harness from
-reset on E1 reached cycle 12 after 5 minutes with smtbmc and cycle 10 after about a
-minute with abc bmc3, each cycle taking about twice as long as the one before, short of
-the 15 to 20 cycles that these bugs need. The trace from reset therefore comes from the
-testbench.
+All five are caught, E1 to E4 by the proof and the checker and E5 by the checker alone.
+E4 is the last fault of the review below, and E5 extends its fifth fault, which stopped
+only the second-side reads at slot 0, to the first side. With the earlier windows of
+eight words the order prove task passes on E4 (1-induction), and with windows of
+exactly the watched hit's length it does not. The proof result of each of E1 to E4 is a failed
+induction step at the named assertion, not a trace from reset. A bounded check of the
+order harness from reset on E1 reached cycle 12 after 5 minutes with smtbmc and cycle
+10 after about a minute with abc bmc3, each cycle taking about twice as long as the one
+before, short of the 15 to 20 cycles that these bugs need. The trace from reset
+therefore comes from the testbench. The response tasks were not run on E5, because
+they do not pass on the unchanged RTL either. The fault run took 16 minutes on this
+revision, most of it the order prove task on E5.
 
 Review of the order proof
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -832,10 +930,13 @@ The two faults that the proof missed show two limits of the harness. The first r
 and the second has been closed:
 
 - Every check is a safety property. A watched hit leaves at most once and in order,
-  but nothing requires it to leave, so an emit that stops sending passes. That every
-  hit leaves is shown by the walk proof (release within 5n cycles), by the drain
-  measurement of every case and by the cycle watchdog of the testbenches, not by the
-  order proof.
+  but nothing requires it to leave, so an emit that stops sending passes. The harness
+  now states a bounded response for A, B, K's record and F's frame record, but it is
+  not proved (Bounded response). That every hit leaves is checked in simulation by the
+  order checker's response_in_time assertion, which fails on the stop at the ID stack
+  wrap (E5 of the deliberate test bugs), by the drain measurement of every case and by
+  the cycle watchdog of the testbenches. The walk proof shows release within 5n
+  cycles on the walk side only.
 - The harness assumed that no unwatched hit lies within eight words after a watched
   one, so a hit that starts right after a short watched hit, as every hit does in a
   real payload, was outside the proof. The windows of A and B have since been made

@@ -72,6 +72,7 @@ make elab     # Yosys elaboration, latch, loop and driver checks, both builds
 make coverage # line, branch and cover-point coverage, merged from the runs of make test
 make formal   # SymbiYosys proofs of the walk and of emit at the small size
 make formal-emit-faults  # the deliberate emit order faults of formal/emit_order_faults.md (outside CI)
+make formal-emit-response  # the bounded response of the order harness, not proved (outside CI, fails)
 make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
 make -C syn macros  # macros per shape, both builds and sizes, checked against the flow configs
@@ -113,7 +114,7 @@ revision.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 267 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches | all pass | `make test` |
+| top-level cases against the model, both builds | 267 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches. This is from the revision before the response assertion of the order checker. With it, the emit unit bench and 10 cases passed (F smoke, topologies, flow_rings_full, stall_long, random_mix, reset_emit, S smoke, stall_long, flow_queue_full, reset_emit), and the full run was not repeated | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
@@ -127,7 +128,7 @@ revision.
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | CI run, clean clone, empty HOME | passed in 1,405 s on this 8-core machine with nothing else running (1,351 s in an earlier run of this revision's RTL, 1,084 s in the CI of the landing before) | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
-| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; the four deliberate test bugs of `formal/emit_order_faults.md` each stop the proof, see known issues | each hit once, end-to-end order, frames in order | `make formal`, `make formal-emit-faults` |
+| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; E1 to E4 of `formal/emit_order_faults.md` each stop the proof, and E5, a stall at the ID stack wrap, passes it and fails the order checker's response assertion. The bounded response of the watched entries (1,690 cycles) is not proved: its induction fails, and a bounded run reached 10 cycles from reset. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults`, `make formal-emit-response` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
 | synthesis, F, full size | 68,334 cells, 104 macros, 213,163 um2, worst setup slack +408.3 ps (an APB read), +776.1 ps register to register, worst clock-gate enable +1,023.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
@@ -319,8 +320,18 @@ must stay below 40,000.
 - The emit order proof is a safety proof. An independent review showed two
   gaps with faults that passed it (doc/verification.rst, Review of the order
   proof). Nothing in it requires a watched hit to leave, so an emit that
-  stops at an ID stack wrap passes, and the walk proof, the drain checks and
-  the cycle watchdog cover progress instead. The second gap, windows of eight
+  stops at an ID stack wrap passes (E5 of `formal/emit_order_faults.md`).
+  The order harness states the bounded response of the watched entries, but
+  it is not proved. Its induction step fails, because no invariant ties the
+  cycle count to the work ahead and the ring words that are not watched are
+  free, and the bounded run from reset (10 cycles) is far shorter than the
+  bound of 1,690 cycles (doc/verification.rst, Bounded response). Progress is
+  checked in simulation instead, by the order checker's response_in_time
+  assertion, which catches E5, and by the walk proof, the drain checks and
+  the cycle watchdog. The bound itself is argued from the design and not
+  checked by a tool. At full size it is 106,526 ready cycles, five times the
+  longest wait seen in the emit unit testbench, so the assertion catches an
+  emitter that stops but not one that is merely slow. The second gap, windows of eight
   words that kept every other hit from starting right after a short watched
   hit, is closed. The windows are now exactly as long as the watched hits,
   and the proof fails on the fault that drops a short hit followed right
@@ -333,7 +344,7 @@ must stay below 40,000.
   entries that are not watched. Why they hold is argued in
   doc/verification.rst (Soundness of the rules), but no tool checks that
   argument. The order covers start from states that meet every check, not
-  from reset, and on the four deliberate test bugs the proof fails in its
+  from reset, and on E1 to E4 the proof fails in its
   induction step, not with a trace from reset. The same checks run in
   simulation in the bound checker hrl_emit_order_checker in every case of
   make test and in the emit unit testbench, which passes with seed 1 and in
