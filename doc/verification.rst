@@ -547,7 +547,8 @@ write.
      - the checks of prove, and the watched frame's record fields, its CLUSTERS
        count and the hit and segment counts of its frame_done
      - k-induction of depth 3 with 63 harness invariants
-     - proven for every reachable state (13 minutes, ``make formal-emit-full``)
+     - proven for every reachable state (``make formal-emit-full``, 24.7 minutes of
+       process time with the machine loaded, 13 minutes unloaded on the revision before)
    * - cover
      - a watched frame of three hits in two clusters, the first with both sides
      - cover of a directed run
@@ -555,7 +556,8 @@ write.
    * - cover_frame
      - the same run to the start of the second cluster and to the frame record
      - cover of a directed run
-     - reached in cycles 30 and 37 (12 minutes, ``make formal-emit-full``)
+     - reached in cycles 30 and 37 (``make formal-emit-full``, 17.3 minutes with the
+       machine loaded, 12 minutes unloaded on the revision before)
 
 Order of hits and clusters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

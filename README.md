@@ -351,9 +351,10 @@ must stay below 40,000.
   which rings_full_cover is not reached in build F.
 - The emit proof covers build F only. Build S has no ID stack, and its frame
   and record order is checked in simulation by the same checker.
-- The proof of the watched frame's record (emit task records, 13 minutes) and
-  the cover that runs a watched frame to its frame record (emit task
-  cover_frame, 12 minutes) run with make formal-emit-full, not in CI.
+- The proof of the watched frame's record (emit task records, 13 minutes
+  unloaded) and the cover that runs a watched frame to its frame record (emit
+  task cover_frame, 12 minutes unloaded) run with make formal-emit-full, not
+  in CI. Both passed on this revision.
 - The cell banks use 11 of the 39 bits of their fakeram7_2048x39 macros
   (8 at the layout size), because every smaller shape needs at least eight
   macros for 2,048 words and costs more once the placement halo is counted.
