@@ -814,7 +814,9 @@ when that item has not left after RESPONSE_CYCLES cycles with tready high since 
 frame's walk ended. Cycles with tready low are not counted, so under backpressure it
 checks the bound on ready cycles only. In the emit unit testbench with seed 1, the
 longest wait seen was 21,256 of 106,526 ready cycles in F at full size and 343 of 1,690
-in S at the formal size. The testbench stops a run with no beat and no walk event after
+in S at the formal size. In the F cases dense, flow_ring_wrap, rate_n1024, rate_random,
+sequence_wrap and stall_long it was 12,872 (stall_long). These figures come from a copy
+of the checker that also prints the longest wait. The testbench stops a run with no beat and no walk event after
 400,000 cycles, longer than the bound at full size, so a stuck emitter fails
 response_in_time first.
 

@@ -114,7 +114,7 @@ revision.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 267 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches. This is from the revision before the response assertion of the order checker. With it, the emit unit bench and 10 cases passed (F smoke, topologies, flow_rings_full, stall_long, random_mix, reset_emit, S smoke, stall_long, flow_queue_full, reset_emit), and the full run was not repeated | all pass | `make test` |
+| top-level cases against the model, both builds | 267 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches. This is from the revision before the response assertion of the order checker. With it, the emit unit bench and 15 cases passed (F smoke, topologies, flow_rings_full, flow_ring_wrap, stall_long, random_mix, reset_emit, dense, rate_n1024, rate_random, sequence_wrap, S smoke, stall_long, flow_queue_full, reset_emit), and the full run was not repeated | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
