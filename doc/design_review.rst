@@ -40,6 +40,18 @@ cycle the walk is idle, or in C0 of the next frame's first slot when that
 frame's entry was read in the last slot, so the idle term of the table row
 select opens only the rows of an offered frame's context.
 
+A fifth change lays the block out unit by unit at full size, with every
+connection between two units timed from one budget table, and moves the reset
+synchronizer into ``hrl_ctl``. It was reviewed in the same way while the first
+unit run was being prepared (R6-1 to R6-12). Cases traced and found sound in
+that review: every path that passes straight through a unit (the collision
+check through ingest, ctl_walk_frame through the loop to hitbuf, emit's frame
+done through ctl to ingest, the init flag through ctl to s_axis_tready and
+the fill grant through ingest to the bank gates) closes in one period with the
+wire allowance on each crossing, every flop and ram row matches its driver,
+every port of the five units matches exactly one row, and no clock-gate
+enable that crosses a unit depends on RAM read data.
+
 Cases traced and found sound in the first review: straight tracks, channel
 turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
 branch, a 2x2 block, singletons, entry selection right after a cluster ends,
@@ -319,3 +331,104 @@ reset and a TBIN_SHIFT write in mid-frame.
        access meets an open gate is checked in simulation only.
      - make formal-walk; the RAM wrapper, store and hitbuf checkers in
        every case
+   * - R6-1
+     - high
+     - The flow reads a copy of the SDC from its results folder, where the
+       budget table is not found, so every unit run stopped in synthesis.
+     - The SDC finds the table through HRL_ROOT, which the config exports.
+     - make pnr (run F_loop passed synthesis and floorplan)
+   * - R6-2
+     - high
+     - Each unit is timed against its own reference clock and nothing
+       aligns the units' clocks. With minimum delays of 0 on both sides, a
+       loop input such as ingest_store_cell_wdata, which had +0.39 ps of
+       hold at BC, fails as soon as the loop's clock lags ingest's by about
+       40 ps.
+     - A receiving unit takes every input as changing 25 ps before its own
+       reference edge (budget_skew_ps), so hold is fixed inside the unit
+       for that much skew, and the 50 ps allowance of each connection covers
+       the wire and the remaining skew for setup. The assembled block with a
+       top-level clock tree is not timed.
+     - make pnr (hold at BC of every unit). Open for the assembled block,
+       see README known issues
+   * - R6-3
+     - high
+     - The 50 ps wire allowance, the 2 fF port load and the BUFx2 input
+       drive are never checked against a floorplan of the block. A 300 um
+       unbuffered net between two units takes about 250 ps.
+     - None yet. The units' pins and the nets between them need a
+       top-level floorplan, which the unit runs do not make.
+     - Open, see README known issues
+   * - R6-4
+     - high
+     - With the synchronizer inside ctl, the reference pin of ``hrl_top``
+       (u_reset_sync) and the reset paths of the synthesis report no longer
+       match any pin, so make synth stops.
+     - Both name ``u_ctl.u_reset_sync``.
+     - make synth, both builds
+   * - R6-5
+     - high
+     - ctl's output rst_sync_n, the synchronized reset, matched no row, so
+       the ctl run stopped.
+     - Row rst_sync_n (flop). The receiving ports keep the name rst_n and
+       their own row.
+     - make -C syn synth-F_ctl and synth-S_ctl
+   * - R6-6
+     - medium
+     - In the ctl run, the block's asynchronous rst_n fell under the flop
+       row of the synchronized reset.
+     - rst_n is a false path in the ctl run, as in ``hrl_top``.
+     - make -C syn synth-F_ctl and synth-S_ctl
+   * - R6-7
+     - medium
+     - Ingest ports driven by a flop or a flop and a multiplexer were in the
+       decode class, which moved their arrival at the loop from 417 ps to
+       1,196 ps, outside what the earlier loop run had shown.
+     - Class select (25%) for the cell and row addresses, contexts, write
+       data and pend sets. Decode stays for cell_en, cell_we, row_wdata and
+       the bank gates.
+     - make -C syn synth-F_ingest, make pnr (run F_loop)
+   * - R6-8
+     - medium
+     - The collision check of a commit leaves the loop on store_cell_rdata
+       and comes back on ingest_store_cell_en, cell_we and row_wdata in the
+       same cycle, which leaves ingest 263 ps.
+     - Ingest selects the cell's valid bit with a one-hot flop and an
+       AND-OR, which leaves 78.3 ps at synthesis. Moving the select into the
+       loop, which removes the round trip, changes the loop's RTL and waits
+       for the next loop run.
+     - make -C syn synth-F_ingest. Open for the layout, see README known
+       issues
+   * - R6-9
+     - medium
+     - A unit's result would still count after a later change to its RTL or
+       to a budget row that it shares with another unit.
+     - Each run keeps the checksums of its unit's RTL files and config, and
+       the layout report compares every port delay of the run with what the
+       SDC and the table give now. Either difference fails the report.
+     - make pnr-report
+   * - R6-10
+     - medium
+     - s_axis, m_axis and APB are timed against the reference flops of
+       ingest, emit and ctl, so any latency difference between those units
+       shifts the 30% outside budget of one interface against another.
+     - None yet. The parent's clock tree must balance the three, which the
+       assembled block would show.
+     - Open, see README known issues
+   * - R6-11
+     - low
+     - The reference pattern of emit (u_axis.out_valid) matched no flop,
+       because synthesis names the flop after the port it drives.
+     - The reference is u_axis.m_axis_tvalid. Every unit's reference is
+       checked by its unit synthesis.
+     - make -C syn synth-F_emit and synth-S_emit
+   * - R6-12
+     - low
+     - The request class was described as decoded from a bank read in the
+       same cycle, which walk_store_row does not do.
+     - The class is described as the walk's choice from its slot state and
+       the pending registers. Its share stays at 80%, the share of the
+       earlier loop run. walk_store_row_sel, which opens the pointer-table
+       gates and steers their address, has its own decode row.
+     - make pnr (run F_loop), make -C syn synth-F_hitbuf
+
