@@ -643,7 +643,7 @@ STATUS bits:
    * - 1, 2
      - CTX_BUSY
      - frame context 0, 1 holds a frame (from the start of its fill to the
-       end of its walk)
+       end of its walk, see Counter and status timing)
    * - 3
      - EMIT_BUSY
      - a frame is between the start of its walk and the end of its output
@@ -659,7 +659,7 @@ STATUS bits:
      - read zero
    * - 8
      - WALK_ACTIVE
-     - a walk slot is in progress
+     - a walk slot is in progress. A frame without hits takes no slot
    * - 9
      - SCRUB_ACTIVE
      - a frame context is being scrubbed
@@ -716,6 +716,115 @@ affect PAYLOAD_BUSY under either overflow policy.
 Both bits are cleared when rst_n is asserted and read 0 in the first cycle
 out of reset. Frames cut off by the reset are lost, so the rules apply only
 to frames whose first word is accepted after the reset.
+
+Counter and status timing
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The counters, DRAIN_LAST, DRAIN_MAX and the STATUS bits CTX_BUSY, WALK_ACTIVE
+and SCRUB_ACTIVE are defined by the same port events as the busy bits, and a
+read returns the value of the cycle of its access phase. Three more terms are
+used:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - meaning
+   * - A(k)
+     - cycle in which the first word of input frame k is accepted
+   * - C
+     - cycle in which the last beat of a cluster record is taken (word 1 in
+       F, beat 4 in S)
+   * - n(k)
+     - ACCEPTED of frame k, zero for an aborted frame
+
+A counter that follows an output or input event changes a fixed number of
+cycles after it. The others follow the end of the fill or of the walk of
+frame k, which the ports do not show, so each is given a window. A read in a
+cycle before the window returns the value without frame k, and a read from the
+last cycle of the window on returns the value with frame k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - port event
+     - first read with the new value
+   * - FRAMES_IN
+     - T(k)
+     - T(k) + 2
+   * - FRAMES_OUT
+     - L(k)
+     - L(k) + 2
+   * - CLUSTERS
+     - C
+     - C + 2
+   * - COLLISIONS
+     - C of a record with COLLISION set
+     - C + 2
+   * - HITS_ACCEPTED, HITS_DROPPED, OVERFLOWS, ABORTS
+     - end of the fill of frame k
+     - window T(k) + 7 to F(k)
+   * - DRAIN_LAST, DRAIN_MAX
+     - end of the walk of frame k
+     - window T(k) + 5n(k) + 12 to L(k)
+
+A read in cycle T(k) + 1, L(k) + 1 or C + 1 still returns the old value of
+the first four rows. HITS_ACCEPTED, HITS_DROPPED, OVERFLOWS and ABORTS take
+the values of frame k in the same cycle, and fills end in frame order. In
+cycle t each of the four therefore holds its sum over frames 0 to j, for a j
+that is at least every k with F(k) <= t and less than every k with
+t < T(k) + 7. Frame k adds its ACCEPTED and DROPPED fields to HITS_ACCEPTED
+and HITS_DROPPED, one to OVERFLOWS when its frame record has OVERFLOW set and
+one to ABORTS when it has ABORT set.
+
+DRAIN_LAST and DRAIN_MAX change in the same cycle, in frame order, with the
+drain of frame k, 5n(k) + 1. A DRAIN_MAX write whose access phase is cycle w
+clears the drains that DRAIN_LAST shows in cycle w or earlier and keeps the
+drains that it shows from cycle w + 1 on. In cycle t, DRAIN_MAX is therefore
+the largest drain that DRAIN_LAST took after the access phase of the last
+write before t, or 0 when there is none. Reads and DRAIN_MAX writes change the
+timing of no other event, so a DRAIN_LAST read in cycle w of one run tells
+which case a DRAIN_MAX write in cycle w of an otherwise identical run meets.
+
+CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE can read 1 only inside the windows
+below and read 0 in every other cycle. Inside a window they can read 0 or 1,
+because the fill, scrub and walk of a frame can run any number of cycles ahead
+of its output frame, and the fill can wait any number of cycles for its frame
+context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - may read 1 in cycle t only when, for some frame k
+   * - CTX_BUSY of context k mod 2
+     - A(k) + 7 <= t < L(k)
+   * - WALK_ACTIVE
+     - n(k) > 0 and T(k) + 11 <= t < L(k)
+   * - SCRUB_ACTIVE
+     - frame k is aborted after at least one complete hit and
+       T(k) + 8 <= t < F(k)
+
+Frame 0 after reset uses context 0. A bound taken from an event that has not
+happened yet lies in the future, so a window that starts from T(k) has not
+begun before T(k), and one that ends at F(k) or L(k) stays open until then.
+
+An aborted frame counts in FRAMES_IN and FRAMES_OUT like any other frame and
+sends no cluster record, so CLUSTERS and COLLISIONS keep their values. At the
+end of its fill it adds zero to HITS_ACCEPTED, its DROPPED to HITS_DROPPED,
+one to ABORTS and, when OVERFLOW is set (an overflow under the drop policy, or
+a loss of step after an overflow under the keep policy), one to OVERFLOWS. It
+holds its frame context like any frame. It is scrubbed only when a complete
+hit came before the aborting word, because otherwise its context holds no
+cell to clear. Either way it is walked as a frame without hits, so DRAIN_LAST
+takes 1 and WALK_ACTIVE is not set for it. A frame that overflows under the keep
+policy is not aborted and follows the rules with n(k) = 1,024. The overflow
+policy of a frame is the one sampled at A(k) (see Configuration sampling).
+
+Every counter, DRAIN_LAST, DRAIN_MAX and the three bits are cleared when rst_n
+is asserted and read 0 from the first cycle out of reset up to the first
+window, since no word is accepted during INIT.
 
 Frame flow and throughput
 -------------------------
@@ -836,9 +945,10 @@ Requests that meet
        word is accepted
      - the frame takes the value from before the write, and the write takes
        effect from the next frame
-   * - DRAIN_MAX write in the cycle in which a drain ends
-     - the register is cleared and then takes that drain's count, so the
-       drain is kept
+   * - DRAIN_MAX write in the cycle in which a drain ends, the last cycle
+       before DRAIN_LAST shows it
+     - the register is cleared and takes that drain's count in the same
+       cycle as DRAIN_LAST, so the drain is kept
    * - APB access during INIT
      - completes normally
    * - reset in any state
