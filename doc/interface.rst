@@ -824,7 +824,8 @@ policy of a frame is the one sampled at A(k) (see Configuration sampling).
 
 Every counter, DRAIN_LAST, DRAIN_MAX and the three bits are cleared when rst_n
 is asserted and read 0 from the first cycle out of reset up to the first
-window, since no word is accepted during INIT.
+window, since no word is accepted during INIT. As for the busy bits, the rules
+apply only to frames whose first word is accepted after the reset.
 
 Frame flow and throughput
 -------------------------
