@@ -68,6 +68,15 @@ module hrl_tb #(
     ITEM_RATE
   } item_kind_e;
 
+  // stimulus generators, one per kind of draw
+  typedef enum {
+    STREAM_GAP,
+    STREAM_STALL,
+    STREAM_APB,
+    STREAM_RESET,
+    STREAM_COUNT
+  } stream_e;
+
   typedef enum {
     TRIGGER_FILL,
     TRIGGER_EMIT,
@@ -452,6 +461,7 @@ module hrl_tb #(
   logic                  seen_apb_setup;
   logic                  seen_release;
   logic                  previous_apb_done;
+  logic                  stall_now;
 
   // Sample at the falling edge because Verilator may resume a process waiting on the rising edge
   // after the design flops have already updated.
@@ -583,10 +593,11 @@ module hrl_tb #(
       check_status_read(seen_prdata);
 
     // a long stall now and then fills the payload slots and emission buffers
-    if (stall_left == 0 && stall_burst != 0 && !shaped && $urandom_range(999) == 0)
+    if (stall_left == 0 && stall_burst != 0 && !shaped && stimulus_random(STREAM_STALL, 1000) == 0)
       stall_left = stall_burst;
     if (stall_left != 0) stall_left--;
-    m_axis_tready <= stall_left == 0 && cycle >= stall_until && !chance(stall_percent);
+    stall_now = chance(STREAM_STALL, stall_percent);
+    m_axis_tready <= stall_left == 0 && cycle >= stall_until && !stall_now;
 
     if (!finished && cycle - last_activity_cycle > watchdog_cycles)
       fail($sformatf(
@@ -964,9 +975,9 @@ module hrl_tb #(
     penable <= 1'b0;
     pwrite  <= write;
     paddr   <= addr;
-    pwdata  <= write ? wdata : $urandom();
+    pwdata  <= write ? wdata : stimulus_word(STREAM_APB);
     pstrb   <= write ? strb : 4'h0;
-    pprot   <= 3'($urandom_range(7));
+    pprot   <= 3'(stimulus_random(STREAM_APB, 8));
     @(posedge clk);
     if (resets_fired == generation) begin
       penable <= 1'b1;
@@ -982,11 +993,28 @@ module hrl_tb #(
     @(posedge clk);
   endtask
 
-  // stream driver
-  function automatic bit chance(input int unsigned percent);
-    return $urandom_range(99) < percent;
+  // Stimulus draws come from xorshift generators seeded by +seed, not from $urandom, whose state
+  // the simulator shares with the random initial values of the design.
+  int unsigned stimulus_state[STREAM_COUNT];
+
+  function automatic int unsigned stimulus_word(input stream_e stream);
+    int unsigned state = stimulus_state[stream];
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    stimulus_state[stream] = state;
+    return state;
   endfunction
 
+  function automatic int unsigned stimulus_random(input stream_e stream, input int unsigned range);
+    return stimulus_word(stream) % range;
+  endfunction
+
+  function automatic bit chance(input stream_e stream, input int unsigned percent);
+    return stimulus_random(stream, 100) < percent;
+  endfunction
+
+  // stream driver
   function automatic bit epoch_cut(input int unsigned generation);
     return resets_fired != generation;
   endfunction
@@ -1018,12 +1046,12 @@ module hrl_tb #(
 
   task automatic send_beat(input logic [63:0] data, input logic last, input bit no_gap,
                            input int unsigned generation);
-    bit gap = !no_gap && chance(gap_percent);
+    bit gap = !no_gap && chance(STREAM_GAP, gap_percent);
     while (gap) begin
       s_axis_tvalid <= 1'b0;
       @(posedge clk);
       if (epoch_cut(generation)) return;
-      gap = chance(gap_percent);
+      gap = chance(STREAM_GAP, gap_percent);
     end
     // a run now and then from the first word of a frame, to catch the rise of PAYLOAD_BUSY
     if (!in_frame_open && status_random(4) == 0) status_run_due = STATUS_EDGE_RUN;
@@ -1137,7 +1165,7 @@ module hrl_tb #(
     trigger_armed = 1'b0;
     resets_fired++;
     @(posedge clk);
-    apply_reset($urandom_range(4, 1), 1'b1);
+    apply_reset(1 + stimulus_random(STREAM_RESET, 4), 1'b1);
   endtask
 
   task automatic poll_status(input int bit_index);
@@ -1360,21 +1388,23 @@ module hrl_tb #(
     void'($value$plusargs("stall_burst=%d", stall_burst));
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($urandom(seed));
     status_random_state = seed * 32'h9E37_79B9 | 32'h1;
+    for (int stream = 0; stream < STREAM_COUNT; stream++) begin
+      stimulus_state[stream] = (seed ^ (stream + 1) * 32'h85EB_CA6B) * 32'h9E37_79B9 | 32'h1;
+    end
 
-    s_axis_tvalid       = 1'b0;
-    s_axis_tdata        = '0;
-    s_axis_tlast        = 1'b0;
-    psel                = 1'b0;
-    penable             = 1'b0;
-    pwrite              = 1'b0;
-    paddr               = '0;
-    pwdata              = '0;
-    pstrb               = '0;
-    pprot               = '0;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = '0;
+    s_axis_tlast  = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
 
-    out_fd              = $fopen(out_path, "w");
+    out_fd        = $fopen(out_path, "w");
     if (out_fd == 0) fail($sformatf("cannot write %s", out_path));
     read_stim({case_dir, "/stim.txt"});
     read_expected({case_dir, "/expected.txt"});
