@@ -45,7 +45,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user $(LINE_COVERAG
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 LIBERTY_FILES = $(addprefix $(LIBERTY_DIR)/,fakeram7_2048x39.lib fakeram7_128x64.lib fakeram7_256x32.lib asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 
-.PHONY: all lint test elab tools cases sims runs labels pytest units covers figures summary clean \
+.PHONY: all lint test elab tools cases sims runs labels inits pytest units covers figures summary clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS)) \
 	$(addprefix unit-,$(UNIT_BENCHES))
 
@@ -69,7 +69,7 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools
 test: tools
 	@rm -rf $(RESULT_ROOT)
 	$(MAKE) --no-print-directory -j$(JOBS) cases sims
-	$(MAKE) --no-print-directory -j$(JOBS) runs labels pytest units
+	$(MAKE) --no-print-directory -j$(JOBS) runs labels inits pytest units
 	$(MAKE) --no-print-directory covers figures
 	$(MAKE) --no-print-directory summary
 
@@ -99,26 +99,60 @@ CASE_STIMULI = $(LONG_STIMULI) $(filter-out $(LONG_STIMULI),$(SIZED_STIMULI))
 CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(CASE_STIMULI))
 LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(CASE_STIMULI))
 
+# cases run again from all-zero and all-one flop and RAM state, both builds
+INIT_CASES := smoke random_mix double_abort reset_fill
+INIT_RESULTS = $(foreach build,$(BUILDS),$(patsubst %,$(RESULT_ROOT)/$(build)/%.init,$(INIT_CASES)))
+
 runs: $(CASE_RESULTS)
 labels: $(LABEL_RESULTS)
+inits: $(INIT_RESULTS)
 
 # Each case gets its own seed, input gap and output stall from a hash of its name and SEED, so a
 # rerun is reproducible and the cases together cover several traffic shapes.
+case_options = seed=$$(printf '%s %s' '$*' '$(SEED)' | cksum | cut -d' ' -f1); \
+	seed=$$((seed % 1000000 + 1)); gap=$$((seed % 4 * 10)); stall=$$((seed / 4 % 4 * 20)); \
+	burst=$$((seed / 16 % 2 * 3000)); \
+	options="+seed=$$seed +gap=$$gap +stall=$$stall +stall_burst=$$burst"
+
 $(RESULT_ROOT)/%.sim:
 	@mkdir -p $(@D)
 	@build=$(firstword $(subst /, ,$*)); case_dir=$(CASE_ROOT)/$*; log=$$case_dir/sim.log; \
-	seed=$$(printf '%s %s' '$*' '$(SEED)' | cksum | cut -d' ' -f1); seed=$$((seed % 1000000 + 1)); \
-	gap=$$((seed % 4 * 10)); stall=$$((seed / 4 % 4 * 20)); burst=$$((seed / 16 % 2 * 3000)); \
+	$(case_options); \
 	echo "run $* seed $$seed gap $$gap stall $$stall burst $$burst"; \
 	if timeout $(CASE_TIMEOUT) $(SIM_ROOT)/$$build/Vhrl_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +verilator+coverage+file+$$case_dir/coverage.dat \
-	    +case=$$case_dir +seed=$$seed +gap=$$gap +stall=$$stall +stall_burst=$$burst > $$log 2>&1 \
+	    +case=$$case_dir $$options +beats=$$case_dir/beats.txt > $$log 2>&1 \
 	    && grep -q '^PASS ' $$log; then \
 	  echo PASS > $@; \
 	else \
 	  reason=$$(grep -m1 -E '^FAIL |Assertion failed|%Error' $$log | cut -c1-240 || true); \
 	  echo "FAIL $${reason:-no PASS line, see $$log}" > $@; \
 	fi
+
+# The same case from all-zero and all-one state, with the seed and traffic of the random run, must
+# give the same output beats in the same cycles. Any difference is a reset or INIT defect.
+$(RESULT_ROOT)/%.init: $(RESULT_ROOT)/%.sim
+	@build=$(firstword $(subst /, ,$*)); case_dir=$(CASE_ROOT)/$*; $(case_options); \
+	result=PASS; \
+	[ "$$(cut -d' ' -f1 $<)" = PASS ] || result="FAIL the run from random state failed"; \
+	for state in zero one; do \
+	  [ "$$result" = PASS ] || break; \
+	  mode=$$([ $$state = zero ] && echo 0 || echo 1); log=$$case_dir/sim_$$state.log; \
+	  if ! { timeout $(CASE_TIMEOUT) $(SIM_ROOT)/$$build/Vhrl_tb +verilator+rand+reset+$$mode \
+	      +verilator+seed+$$seed +verilator+coverage+file+$$case_dir/coverage_$$state.dat \
+	      +case=$$case_dir $$options +out=$$case_dir/out_$$state.txt \
+	      +beats=$$case_dir/beats_$$state.txt > $$log 2>&1 && grep -q '^PASS ' $$log; }; then \
+	    reason=$$(grep -m1 -E '^FAIL |Assertion failed|%Error' $$log | cut -c1-200 || true); \
+	    result="FAIL run from all-$$state state: $${reason:-no PASS line, see $$log}"; \
+	  elif ! cmp -s $$case_dir/beats.txt $$case_dir/beats_$$state.txt; then \
+	    result="FAIL all-$$state state against random state, $$(paste -d'|' $$case_dir/beats.txt \
+	      $$case_dir/beats_$$state.txt | awk -F'|' -v state=$$state '$$1 != $$2 { \
+	        print "output beat " NR ": expected (cycle epoch data last) " ($$1 == "" ? "none" : $$1) \
+	          ", seen from all-" state " " ($$2 == "" ? "none" : $$2); exit }')"; \
+	  fi; \
+	done; \
+	echo "init $*: $$result"; \
+	echo "$$result" > $@
 
 $(RESULT_ROOT)/%.label: $(RESULT_ROOT)/%.sim
 	@build=$(firstword $(subst /, ,$*)); case_dir=$(CASE_ROOT)/$*; log=$$case_dir/label.log; \
@@ -170,16 +204,18 @@ figures:
 	done > $(RESULT_ROOT)/figures.txt
 	@cat $(RESULT_ROOT)/figures.txt
 
-# A failure named in the known-failure list (build/case or case, then the reason) is reported but
-# does not fail the target.
+# A failure named in the known-failure list (build/case or case, with .kind for one kind of result,
+# then the reason) is reported but does not fail the target.
 summary:
 	@passed=0; failed=0; known=0; \
-	for result in $$(find $(RESULT_ROOT) -name '*.sim' -o -name '*.label' -o -name '*.self' -o -name '*.unit' | sort); do \
+	for result in $$(find $(RESULT_ROOT) -name '*.sim' -o -name '*.label' -o -name '*.init' -o -name '*.self' \
+	    -o -name '*.unit' | sort); do \
 	  name=$${result#$(RESULT_ROOT)/}; name=$${name%.*}; kind=$${result##*.}; \
 	  status=$$(cut -d' ' -f1 $$result); \
 	  if [ "$$status" = PASS ]; then \
 	    passed=$$((passed + 1)); \
-	  elif [ -f $(KNOWN_FAILURES) ] && grep -qE "^($$name|$${name#*/})( |$$)" $(KNOWN_FAILURES); then \
+	  elif [ -f $(KNOWN_FAILURES) ] \
+	      && grep -qE "^($$name|$${name#*/})(\.$$kind)?( |$$)" $(KNOWN_FAILURES); then \
 	    known=$$((known + 1)); echo "known failure $$kind $$name: $$(cut -d' ' -f2- $$result)"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$kind $$name: $$(cut -d' ' -f2- $$result)"; \

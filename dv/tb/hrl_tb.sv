@@ -155,6 +155,7 @@ module hrl_tb #(
   string                       case_dir;
   string                       case_name;
   string                       out_path;
+  string                       beats_path;
   int unsigned                 seed = 1;
   int unsigned                 default_gap_percent = 20;
   int unsigned                 default_stall_percent = 30;
@@ -173,6 +174,7 @@ module hrl_tb #(
   logic                        expected_last                       [$];
   int                          expected_epoch_start                [$];
   int                          out_fd;
+  int                          beats_fd = 0;
 
   // shared state
   longint unsigned             cycle = 0;
@@ -283,6 +285,7 @@ module hrl_tb #(
   function automatic void fail(input string reason);
     $display("FAIL %s: %s", case_name, reason);
     if (out_fd != 0) $fflush(out_fd);
+    if (beats_fd != 0) $fflush(beats_fd);
     $fatal(1);
   endfunction
 
@@ -565,6 +568,8 @@ module hrl_tb #(
       out_beats++;
       last_activity_cycle = cycle;
       $fdisplay(out_fd, "B %h %0d", seen_m_data, seen_m_last);
+      if (beats_fd != 0)
+        $fdisplay(beats_fd, "%0d %0d %h %0d", cycle, out_epoch, seen_m_data, seen_m_last);
       if (out_index >= expected_beats(out_epoch))
         fail($sformatf(
              "epoch %0d: unexpected beat %0d %h last %0d",
@@ -1406,6 +1411,10 @@ module hrl_tb #(
 
     out_fd        = $fopen(out_path, "w");
     if (out_fd == 0) fail($sformatf("cannot write %s", out_path));
+    if ($value$plusargs("beats=%s", beats_path)) begin
+      beats_fd = $fopen(beats_path, "w");
+      if (beats_fd == 0) fail($sformatf("cannot write %s", beats_path));
+    end
     read_stim({case_dir, "/stim.txt"});
     read_expected({case_dir, "/expected.txt"});
     read_frames({case_dir, "/frames.txt"});
@@ -1469,8 +1478,55 @@ module hrl_tb #(
         BUSY_HOLD_CYCLES, status_edge_reads[5], BUSY_HOLD_CYCLES + 1, status_edge_reads[6]);
     finished = 1'b1;
     $fclose(out_fd);
+    if (beats_fd != 0) $fclose(beats_fd);
     $display("PASS %s", case_name);
     $finish;
   end
 
 endmodule
+
+// The RAM models fill themselves from $urandom at time 0 in every reset mode. Runs from all-zero
+// or all-one state overwrite them here before the first clock edge, so that the RAMs start from
+// the same kind of contents as the flops.
+module hrl_ram_sp_fill
+  import hrl_pkg::*;
+#(
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned WIDTH = 32
+);
+
+  function automatic bit fill_value(output logic [WIDTH-1:0] value);
+    int mode;
+    if (!$value$plusargs("verilator+rand+reset+%d", mode) || mode == 2) return 1'b0;
+    value = (mode == 1) ? '1 : '0;
+    return 1'b1;
+  endfunction
+
+  if (ram_shape(DEPTH, WIDTH) != RAM_FLOPS) begin : g_macro_fill
+    for (genvar row = 0; row < ram_rows(DEPTH, WIDTH); row++) begin : g_row
+      initial begin
+        logic [WIDTH-1:0] value;
+        if (fill_value(value)) begin
+          #1ps;
+          for (int word = 0; word < $size(g_macro.g_row[row].mem); word++) begin
+            g_macro.g_row[row].mem[word] = value;
+          end
+        end
+      end
+    end
+  end else begin : g_flop_fill
+    initial begin
+      logic [WIDTH-1:0] value;
+      if (fill_value(value)) begin
+        #1ps;
+        for (int word = 0; word < DEPTH; word++) g_flop.mem[word] = value;
+      end
+    end
+  end
+
+endmodule
+
+bind hrl_ram_sp hrl_ram_sp_fill #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_ram_sp_fill ();
