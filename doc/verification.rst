@@ -307,6 +307,30 @@ line. The top checker asserts in addition that s_axis_tready, m_axis_tvalid
 and pready are low in reset, that s_axis_tready stays low during INIT and
 that a word offered in the first cycle after INIT is accepted.
 
+Initial state
+-------------
+
+Every case runs from random flop and RAM state (``+verilator+rand+reset+2``).
+The testbench draws its input gaps, output stalls, reset lengths, pprot and
+the pwdata of reads from xorshift generators of its own, seeded from the
+case seed, and the background STATUS reads from another. The traffic of a
+case therefore does not change with the number of values that the simulator
+draws for the initial state of the design.
+
+``make test`` runs the cases smoke, random_mix, double_abort and reset_fill
+of both builds again from all-zero and from all-one state
+(``+verilator+rand+reset+0`` and ``+1``), with the seed and traffic of the
+random run. The RAM models take their power-up contents from ``$urandom`` in
+every reset mode, so in these two runs a module that the testbench binds into
+every ``hrl_ram_sp`` overwrites each word with zeros or ones before the first
+clock edge. Each run writes its output beats with their cycle numbers
+(``+beats``), and the ``init`` result of the case fails unless the three
+traces are identical, naming the first beat that differs. A difference means
+that an output depends on a flop or RAM word that neither reset nor INIT
+sets. On this revision the four cases pass in both builds. A throwaway change
+of the testbench that held m_axis_tready low for 300 cycles in the all-one
+run only made the check fail at the first output beat.
+
 Rate measurement
 ----------------
 
