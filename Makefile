@@ -103,6 +103,10 @@ LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(CASE
 INIT_CASES := smoke random_mix double_abort reset_fill
 INIT_RESULTS = $(foreach build,$(BUILDS),$(patsubst %,$(RESULT_ROOT)/$(build)/%.init,$(INIT_CASES)))
 
+# A DRAIN_MAX write meets a drain as a DRAIN_LAST read in the same cycle of a run with the same
+# seed sees it, so these cases run first with such reads in place of their writes.
+PROBE_CASES := ctl_drain_clear
+
 runs: $(CASE_RESULTS)
 labels: $(LABEL_RESULTS)
 inits: $(INIT_RESULTS)
@@ -117,13 +121,27 @@ case_options = seed=$$(printf '%s %s' '$*' '$(SEED)' | cksum | cut -d' ' -f1); \
 $(RESULT_ROOT)/%.sim:
 	@mkdir -p $(@D)
 	@build=$(firstword $(subst /, ,$*)); case_dir=$(CASE_ROOT)/$*; log=$$case_dir/sim.log; \
-	$(case_options); \
+	$(case_options); probe=; \
 	echo "run $* seed $$seed gap $$gap stall $$stall burst $$burst"; \
-	if timeout $(CASE_TIMEOUT) $(SIM_ROOT)/$$build/Vhrl_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +verilator+coverage+file+$$case_dir/coverage.dat \
-	    +case=$$case_dir $$options +beats=$$case_dir/beats.txt > $$log 2>&1 \
-	    && grep -q '^PASS ' $$log; then \
-	  echo PASS > $@; \
+	if [ -n "$(filter $(notdir $*),$(PROBE_CASES))" ]; then \
+	  probe=$$case_dir/drain_probe.txt; log=$$case_dir/sim_probe.log; \
+	  timeout $(CASE_TIMEOUT) $(SIM_ROOT)/$$build/Vhrl_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +verilator+coverage+file+$$case_dir/coverage_probe.dat +case=$$case_dir $$options \
+	    +out=$$case_dir/out_probe.txt +beats=$$case_dir/beats_probe.txt +drain_probe_out=$$probe \
+	    > $$log 2>&1 || true; \
+	fi; \
+	if [ -n "$$probe" ] && ! grep -q '^PASS ' $$log; then \
+	  reason=$$(grep -m1 -E '^FAIL |Assertion failed|%Error' $$log | cut -c1-200 || true); \
+	  echo "FAIL probe run: $${reason:-no PASS line, see $$log}" > $@; \
+	elif log=$$case_dir/sim.log; timeout $(CASE_TIMEOUT) $(SIM_ROOT)/$$build/Vhrl_tb \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+coverage+file+$$case_dir/coverage.dat \
+	    +case=$$case_dir $$options +beats=$$case_dir/beats.txt $${probe:++drain_probe_in=$$probe} \
+	    > $$log 2>&1 && grep -q '^PASS ' $$log; then \
+	  if [ -n "$$probe" ] && ! cmp -s $$case_dir/beats_probe.txt $$case_dir/beats.txt; then \
+	    echo "FAIL the output beats of the probe run differ from those of the run with writes" > $@; \
+	  else \
+	    echo PASS > $@; \
+	  fi; \
 	else \
 	  reason=$$(grep -m1 -E '^FAIL |Assertion failed|%Error' $$log | cut -c1-240 || true); \
 	  echo "FAIL $${reason:-no PASS line, see $$log}" > $@; \

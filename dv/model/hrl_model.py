@@ -824,16 +824,31 @@ def parse_stimulus(text):
 
 
 def format_frames(frames, build):
-    """Input word of each frame that takes its first payload segment, -1 for none or in S."""
+    """Per frame, the input word that takes its first payload segment (-1 for none or in S), the
+    counts and flags that the registers add up, and whether its context is scrubbed. Then one line
+    per cluster record with the epoch beat index of its last beat and its COLLISION bit."""
+    record_beats_per_word = 1 if build == BUILD_F else 2
     lines = []
     for number, results in enumerate(frames):
         if number:
             lines.append("P")
+        beat = 0
         for result in results:
             stored = result.first_stored
             if build != BUILD_F or stored is None:
                 stored = -1
-            lines.append(f"F {stored}")
+            scrub = result.abort and result.committed > 0
+            lines.append(f"F {stored} {result.accepted} {result.dropped} {int(result.overflow)}"
+                         f" {int(result.abort)} {int(scrub)}")
+            by_number = {hit.number: hit for hit in result.hits}
+            for cluster in result.clusters:
+                hits = [by_number[number] for number in cluster]
+                if build == BUILD_F:
+                    beat += sum(len(hit.words) for hit in hits)
+                beat += 2 * record_beats_per_word
+                collision = len(hits) == 1 and hits[0].collision
+                lines.append(f"C {beat - 1} {int(collision)}")
+            beat += 2 * record_beats_per_word
     return "\n".join(lines) + "\n"
 
 

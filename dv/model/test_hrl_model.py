@@ -529,10 +529,36 @@ def test_frames_file():
     good = hit_words(9, 9, [1])
     items = (frame_beats([0]) + frame_beats([0] + good) + [hrl_model.Reset("LAST", 3)]
              + frame_beats(good) + [Epoch()] + frame_beats(good))
-    for build, text in ((BUILD_F, "F -1\nF 1\nF 0\nP\nF 0\n"),
-                        (BUILD_S, "F -1\nF -1\nF -1\nP\nF -1\n")):
+    # one-hit frames, each hit a header and one sample word followed by its cluster record
+    for build, text in ((BUILD_F, "F -1 0 0 0 0 0\nF 1 1 0 0 0 0\nC 5 0\nF 0 1 0 0 0 0\nC 11 0\n"
+                                  "P\nF 0 1 0 0 0 0\nC 3 0\n"),
+                        (BUILD_S, "F -1 0 0 0 0 0\nF -1 1 0 0 0 0\nC 7 0\nF -1 1 0 0 0 0\n"
+                                  "C 15 0\nP\nF -1 1 0 0 0 0\nC 3 0\n")):
         model = Model(build).run(list(items))
         assert hrl_model.format_frames(model.frames, build) == text
+
+        # the beat after a record end starts the next record
+        shift = 60 if build == BUILD_F else 28
+        beats = model.epochs[0]
+        for line in text.split("P")[0].splitlines():
+            if line.startswith("C"):
+                assert beats[int(line.split()[1]) + 1][0] >> shift in (hrl_model.TYPE_CLUSTER,
+                                                                       hrl_model.TYPE_FRAME)
+
+
+def test_frames_file_counts():
+    good = hit_words(9, 9, [1])
+    frames = [good + [0x5 << 60], [0x5 << 60] + good, good + hit_words(9, 9, [2])]
+    items = [beat for words in frames for beat in frame_beats(words)]
+    lines = hrl_model.format_frames(Model(BUILD_S).run(items).frames, BUILD_S).splitlines()
+
+    # aborted after a complete hit and scrubbed, aborted at its first word and not scrubbed
+    assert lines[:3] == ["F -1 0 1 0 1 1", "F -1 0 0 0 1 0", "F -1 2 0 0 0 0"]
+
+    # two hits in one cell, the later one a collision singleton
+    records = [line.split() for line in lines[3:]]
+    assert [fields[1] for fields in records] == ["11", "15"]
+    assert sorted(fields[2] for fields in records) == ["0", "1"]
 
 
 def test_last_reset_needs_a_later_frame():

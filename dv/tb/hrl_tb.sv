@@ -34,21 +34,28 @@ module hrl_tb #(
   localparam longint EMIT_RISE_CYCLES = 12;
   localparam longint BUSY_HOLD_CYCLES = 1;
 
-  // A frame context holds frame k from a fill grant after its first word to a walk release before
-  // its last beat, and a walk slot starts 11 cycles after tlast at the earliest, so outside these
-  // windows CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE must read 0.
+  // CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE can read 1 only from these cycles after A(k) or T(k)
+  // up to L(k) or F(k) of some frame k
   localparam int unsigned STATUS_CTX_BUSY = 1;
   localparam int unsigned STATUS_WALK_ACTIVE = 8;
   localparam int unsigned STATUS_SCRUB_ACTIVE = 9;
+  localparam longint CTX_START_CYCLES = 7;
   localparam longint WALK_START_CYCLES = 11;
-  localparam longint HOLD_END_CYCLES = 2;
+  localparam longint SCRUB_START_CYCLES = 8;
 
-  // background STATUS reads, in runs of back-to-back transfers
+  // counter delays and window starts after T(k)
+  localparam longint COUNT_DELAY_CYCLES = 2;
+  localparam longint FILL_END_CYCLES = 7;
+  localparam longint DRAIN_END_CYCLES = 12;
+  localparam longint WALK_SLOT_CYCLES = 5;
+
+  // background STATUS and counter reads, in runs of back-to-back transfers
   localparam int unsigned STATUS_GAP_MIN = 20;
   localparam int unsigned STATUS_GAP_MAX = 400;
   localparam int unsigned STATUS_RUN_MAX = 8;
   localparam int unsigned STATUS_EDGE_RUN = 9;
   localparam int unsigned STATUS_FRAME_RUN_MAX = 64;
+  localparam int unsigned COUNTER_REGISTERS = 10;
 
   // A one-sample header with tlast, offered from the fall of rst_n to the first edge after it
   // rises. It fails the run if it is ever taken.
@@ -254,8 +261,20 @@ module hrl_tb #(
   int                          out_index = 0;
   int                          out_frames = 0;
 
-  // frame events of this epoch for the busy bits, -1 until seen
+  // per frame of every epoch from the model, sums and maxima taken within the epoch
   int                          frame_stored_word                   [$];
+  int                          frame_accepted                      [$];
+  bit                          frame_scrub                         [$];
+  longint                      frame_sum_accepted                  [$];
+  longint                      frame_sum_dropped                   [$];
+  longint                      frame_sum_overflows                 [$];
+  longint                      frame_sum_aborts                    [$];
+  longint                      frame_max_drain                     [$];
+
+  // last beat of each cluster record among the expected beats, 2 with COLLISION set
+  byte                         expected_record                     [$];
+
+  // frame events of this epoch for the busy bits and counters, -1 until seen
   int                          frame_epoch_start                   [$];
   longint                      busy_header                         [$];
   longint                      busy_first_word                     [$];
@@ -267,6 +286,25 @@ module hrl_tb #(
   int                          busy_in_word = 0;
   int                          busy_out_frame = 0;
   int                          busy_oldest = 0;
+  longint                      records_taken = 0;
+  longint                      collisions_taken = 0;
+  longint                      record_recent                       [$];
+  longint                      collision_recent                    [$];
+
+  // Frames whose drain DRAIN_LAST may show at the last DRAIN_MAX write of this epoch. With the
+  // values of a probe run, which read DRAIN_LAST at each DRAIN_MAX write, only those that match
+  // are kept.
+  bit                          drain_written = 0;
+  int                          drain_cleared                       [$];
+  int                          drain_writes = 0;
+  int                          drain_writes_window = 0;
+  int                          drain_writes_kept = 0;
+  longint                      drain_probe_values                  [$];
+  string                       drain_probe_in;
+  bit                          drain_probe_loaded = 0;
+  string                       drain_probe_out;
+  int                          drain_probe_fd = 0;
+  int                          drain_probe_reads = 0;
 
   // status poller
   bit                          status_polling = 0;
@@ -281,6 +319,9 @@ module hrl_tb #(
   longint unsigned             status_reads_walk = 0;
   longint unsigned             status_reads_scrub = 0;
   longint unsigned             status_reads_quiet = 0;
+  longint unsigned             counter_reads = 0;
+  longint unsigned             counter_edge_reads = 0;
+  longint unsigned             counter_window_reads = 0;
 
   function automatic void fail(input string reason);
     $display("FAIL %s: %s", case_name, reason);
@@ -411,6 +452,17 @@ module hrl_tb #(
     int line_number = 0;
     string text;
     int stored;
+    longint accepted;
+    longint dropped;
+    longint overflow;
+    longint abort;
+    int scrub;
+    int beat;
+    int collision;
+    int epoch = 0;
+    bit first;
+    longint drain;
+    repeat (expected_data.size()) expected_record.push_back(0);
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
     frame_epoch_start.push_back(0);
@@ -420,14 +472,54 @@ module hrl_tb #(
       if (text.len() == 0 || text[0] == "#" || text[0] == "\n" || text[0] == " ") continue;
       case (text[0])
         "F": begin
-          if ($sscanf(text, "F %d", stored) != 1) fail($sformatf("frames line %0d", line_number));
+          if ($sscanf(
+                  text, "F %d %d %d %d %d %d", stored, accepted, dropped, overflow, abort, scrub
+              ) != 6)
+            fail($sformatf("frames line %0d", line_number));
+          first = frame_stored_word.size() == frame_epoch_start[epoch];
           frame_stored_word.push_back(stored);
+          frame_accepted.push_back(int'(accepted));
+          frame_scrub.push_back(scrub != 0);
+          frame_sum_accepted.push_back((first ? 0 : frame_sum_accepted[$]) + accepted);
+          frame_sum_dropped.push_back((first ? 0 : frame_sum_dropped[$]) + dropped);
+          frame_sum_overflows.push_back((first ? 0 : frame_sum_overflows[$]) + overflow);
+          frame_sum_aborts.push_back((first ? 0 : frame_sum_aborts[$]) + abort);
+          drain = WALK_SLOT_CYCLES * accepted + 1;
+          frame_max_drain.push_back(
+              (first || frame_max_drain[$] < drain) ? drain : frame_max_drain[$]);
         end
-        "P": frame_epoch_start.push_back(frame_stored_word.size());
+        "C": begin
+          if ($sscanf(text, "C %d %d", beat, collision) != 2)
+            fail($sformatf("frames line %0d", line_number));
+          if (beat < 0 || beat >= expected_beats(epoch))
+            fail($sformatf("frames line %0d: beat %0d out of range", line_number, beat));
+          expected_record[expected_epoch_start[epoch]+beat] = (collision != 0) ? 2 : 1;
+        end
+        "P": begin
+          frame_epoch_start.push_back(frame_stored_word.size());
+          epoch++;
+        end
         default: fail($sformatf("frames line %0d: unknown item", line_number));
       endcase
     end
     frame_epoch_start.push_back(frame_stored_word.size());
+    $fclose(fd);
+  endfunction
+
+  // DRAIN_LAST values of the probe run, one per DRAIN_MAX write of the stimulus
+  function automatic void read_drain_probe(input string path);
+    int fd;
+    string text;
+    int index;
+    longint value;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    forever begin
+      if ($fgets(text, fd) == 0) break;
+      if ($sscanf(text, "%d %h", index, value) != 2 || index != drain_probe_values.size())
+        fail($sformatf("probe line %0d", drain_probe_values.size() + 1));
+      drain_probe_values.push_back(value);
+    end
     $fclose(fd);
   endfunction
 
@@ -589,6 +681,7 @@ module hrl_tb #(
              seen_m_data,
              seen_m_last
              ));
+      note_record(expected_record[position]);
       out_index++;
       if (seen_m_last) out_frames++;
     end
@@ -596,6 +689,10 @@ module hrl_tb #(
     if (!seen_in_reset) track_busy_events();
     if (seen_apb_done && !seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2])
       check_status_read(seen_prdata);
+    if (seen_apb_done && !seen_pwrite && is_counter(seen_paddr))
+      check_counter_read(seen_paddr, seen_prdata);
+    if (seen_apb_done && seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_DRAIN_MAX[APB_ADDR_W-1:2])
+      note_drain_write();
 
     // a long stall now and then fills the payload slots and emission buffers
     if (stall_left == 0 && stall_burst != 0 && !shaped && stimulus_random(STREAM_STALL, 1000) == 0)
@@ -719,11 +816,15 @@ module hrl_tb #(
   endfunction
 
   // busy bits
-  function automatic int stored_word(input int frame);
+  function automatic int frame_index(input int frame);
     int index = frame_epoch_start[busy_epoch] + frame;
     if (busy_epoch + 1 >= frame_epoch_start.size() || index >= frame_epoch_start[busy_epoch+1])
       fail($sformatf("epoch %0d: frame %0d is not in frames.txt", busy_epoch, frame));
-    return frame_stored_word[index];
+    return index;
+  endfunction
+
+  function automatic int stored_word(input int frame);
+    return frame_stored_word[frame_index(frame)];
   endfunction
 
   function automatic void start_busy_epoch();
@@ -738,6 +839,22 @@ module hrl_tb #(
     busy_out_frame = 0;
     busy_oldest = 0;
     status_frame_run = -1;
+    records_taken = 0;
+    collisions_taken = 0;
+    record_recent.delete();
+    collision_recent.delete();
+    drain_written = 1'b0;
+    drain_cleared.delete();
+  endfunction
+
+  function automatic void note_record(input byte record);
+    if (record == 0) return;
+    records_taken++;
+    record_recent.push_back(longint'(cycle));
+    if (record == 2) begin
+      collisions_taken++;
+      collision_recent.push_back(longint'(cycle));
+    end
   endfunction
 
   function automatic void track_busy_events();
@@ -755,7 +872,10 @@ module hrl_tb #(
         busy_tlast[busy_in_frame] = longint'(cycle);
         busy_in_frame++;
         busy_in_word = 0;
-        if (status_random(4) == 0) status_run_due = STATUS_EDGE_RUN;
+        if (status_random(4) == 0) begin
+          status_run_due = STATUS_EDGE_RUN;
+          status_run_register = REG_FRAMES_IN;
+        end
       end
     end
 
@@ -767,7 +887,10 @@ module hrl_tb #(
     if (seen_out_beat && seen_m_last) begin
       busy_last_beat[busy_out_frame] = longint'(cycle);
       busy_out_frame++;
-      if (status_random(4) == 0) status_run_due = STATUS_EDGE_RUN;
+      if (status_random(4) == 0) begin
+        status_run_due = STATUS_EDGE_RUN;
+        status_run_register = REG_FRAMES_OUT;
+      end
     end
   endfunction
 
@@ -816,11 +939,7 @@ module hrl_tb #(
       end
     end
 
-    // frames whose windows have closed stay closed
-    while (busy_oldest < busy_last_beat.size() && busy_last_beat[busy_oldest] >= 0
-           && now > busy_last_beat[busy_oldest] + BUSY_HOLD_CYCLES) begin
-      busy_oldest++;
-    end
+    advance_oldest(now);
 
     for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
       if (busy_header[frame] >= 0 && now >= busy_header[frame] + PAYLOAD_RISE_CYCLES
@@ -871,24 +990,35 @@ module hrl_tb #(
   function automatic void check_status_quiet(input logic [31:0] value, input longint now);
     bit ctx_quiet[NUM_CTX] = '{default: 1'b1};
     bit walk_quiet = 1'b1;
-    bit closed;
+    bit scrub_quiet = 1'b1;
+    bit before_last;
+    bit before_first;
+    bit has_hits;
+    bit scrubbed;
     string newest = busy_events(busy_tlast.size() - 1);
     if (value[STATUS_CTX_BUSY+:NUM_CTX] !== '0) status_reads_ctx++;
     if (value[STATUS_WALK_ACTIVE] === 1'b1) status_reads_walk++;
     if (value[STATUS_SCRUB_ACTIVE] === 1'b1) status_reads_scrub++;
 
     for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
-      closed = busy_last_beat[frame] >= 0 && now >= busy_last_beat[frame] + HOLD_END_CYCLES;
-      if (!closed && now > busy_first_word[frame]) ctx_quiet[frame%NUM_CTX] = 1'b0;
-      if (!closed && busy_tlast[frame] >= 0 && now >= busy_tlast[frame] + WALK_START_CYCLES)
+      before_last  = busy_last_beat[frame] < 0 || now < busy_last_beat[frame];
+      before_first = busy_first_beat[frame] < 0 || now < busy_first_beat[frame];
+      has_hits     = frame_accepted[frame_index(frame)] > 0;
+      scrubbed     = frame_scrub[frame_index(frame)];
+      if (before_last && now >= busy_first_word[frame] + CTX_START_CYCLES)
+        ctx_quiet[frame%NUM_CTX] = 1'b0;
+      if (busy_tlast[frame] < 0) continue;
+      if (before_last && has_hits && now >= busy_tlast[frame] + WALK_START_CYCLES)
         walk_quiet = 1'b0;
+      if (before_first && scrubbed && now >= busy_tlast[frame] + SCRUB_START_CYCLES)
+        scrub_quiet = 1'b0;
     end
     if (ctx_quiet[0] && ctx_quiet[1]) status_reads_quiet++;
 
     for (int context_index = 0; context_index < NUM_CTX; context_index++) begin
       if (ctx_quiet[context_index] && value[STATUS_CTX_BUSY+context_index] !== 1'b0)
         fail($sformatf(
-             "STATUS %h in cycle %0d: CTX_BUSY of context %0d set with no frame in it%s",
+             "STATUS %h in cycle %0d: CTX_BUSY of context %0d set outside its windows%s",
              value,
              now,
              context_index,
@@ -897,18 +1027,245 @@ module hrl_tb #(
     end
     if (walk_quiet && value[STATUS_WALK_ACTIVE] !== 1'b0)
       fail($sformatf(
-           "STATUS %h in cycle %0d: WALK_ACTIVE set with no frame that can be walked%s",
+           "STATUS %h in cycle %0d: WALK_ACTIVE set with no frame of hits between T + %0d and L%s",
            value,
            now,
+           WALK_START_CYCLES,
            newest
            ));
-    if (ctx_quiet[0] && ctx_quiet[1] && value[STATUS_SCRUB_ACTIVE] !== 1'b0)
+    if (scrub_quiet && value[STATUS_SCRUB_ACTIVE] !== 1'b0)
       fail($sformatf(
-           "STATUS %h in cycle %0d: SCRUB_ACTIVE set with no frame in a context%s",
+           "STATUS %h in cycle %0d: SCRUB_ACTIVE set with no scrubbed frame between T + %0d and F%s",
            value,
            now,
+           SCRUB_START_CYCLES,
            newest
            ));
+  endfunction
+
+  // frames whose windows have closed stay closed
+  function automatic void advance_oldest(input longint now);
+    while (busy_oldest < busy_last_beat.size() && busy_last_beat[busy_oldest] >= 0
+           && now > busy_last_beat[busy_oldest] + BUSY_HOLD_CYCLES) begin
+      busy_oldest++;
+    end
+  endfunction
+
+  // counters
+  function automatic bit is_counter(input logic [APB_ADDR_W-1:0] addr);
+    return addr[APB_ADDR_W-1:2] >= REG_FRAMES_IN[APB_ADDR_W-1:2]
+        && addr[APB_ADDR_W-1:2] <= REG_DRAIN_MAX[APB_ADDR_W-1:2];
+  endfunction
+
+  function automatic string register_name(input logic [APB_ADDR_W-1:0] addr);
+    case ({
+      addr[APB_ADDR_W-1:2], 2'b00
+    })
+      REG_FRAMES_IN: return "FRAMES_IN";
+      REG_FRAMES_OUT: return "FRAMES_OUT";
+      REG_HITS_ACCEPTED: return "HITS_ACCEPTED";
+      REG_HITS_DROPPED: return "HITS_DROPPED";
+      REG_COLLISIONS: return "COLLISIONS";
+      REG_CLUSTERS: return "CLUSTERS";
+      REG_OVERFLOWS: return "OVERFLOWS";
+      REG_ABORTS: return "ABORTS";
+      REG_DRAIN_LAST: return "DRAIN_LAST";
+      default: return "DRAIN_MAX";
+    endcase
+  endfunction
+
+  // events of cycle now - COUNT_DELAY_CYCLES + 1 or later are not counted yet
+  function automatic longint counted(input longint total, ref longint recent[$], input longint now);
+    longint late = 0;
+    while (recent.size() != 0 && recent[0] + COUNT_DELAY_CYCLES <= now) void'(recent.pop_front());
+    foreach (recent[i]) late++;
+    return total - late;
+  endfunction
+
+  function automatic longint fill_sum(input logic [APB_ADDR_W-1:0] word, input int frame);
+    int index;
+    if (frame < 0) return 0;
+    index = frame_index(frame);
+    case (word)
+      REG_HITS_ACCEPTED: return frame_sum_accepted[index];
+      REG_HITS_DROPPED: return frame_sum_dropped[index];
+      REG_OVERFLOWS: return frame_sum_overflows[index];
+      default: return frame_sum_aborts[index];
+    endcase
+  endfunction
+
+  function automatic longint drain_of(input int frame);
+    if (frame < 0) return 0;
+    return WALK_SLOT_CYCLES * frame_accepted[frame_index(frame)] + 1;
+  endfunction
+
+  // The last frame whose fill end or drain a register may show in cycle now, from the first that it
+  // must show to the last before any that it cannot show yet.
+  function automatic void last_frame_range(input bit drain, input longint now, output int low,
+                                           output int high);
+    low  = busy_oldest - 1;
+    high = busy_tlast.size() - 1;
+    for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
+      if (drain ? busy_last_beat[frame] >= 0 && busy_last_beat[frame] <= now :
+                  busy_first_beat[frame] >= 0 && busy_first_beat[frame] <= now)
+        low = frame;
+    end
+    for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
+      longint start = FILL_END_CYCLES;
+      if (drain) start = WALK_SLOT_CYCLES * frame_accepted[frame_index(frame)] + DRAIN_END_CYCLES;
+      if (busy_tlast[frame] < 0 || now < busy_tlast[frame] + start) begin
+        high = frame - 1;
+        break;
+      end
+    end
+  endfunction
+
+  function automatic longint drain_max_of(input int first, input int last);
+    longint largest = 0;
+    if (first == 0 && last >= 0) return frame_max_drain[frame_index(last)];
+    for (int frame = first; frame <= last; frame++) begin
+      if (drain_of(frame) > largest) largest = drain_of(frame);
+    end
+    return largest;
+  endfunction
+
+  // A DRAIN_MAX write clears the drains that DRAIN_LAST shows in its access phase or earlier.
+  function automatic void note_drain_write();
+    longint now = longint'(cycle);
+    int low;
+    int high;
+    advance_oldest(now);
+    last_frame_range(1'b1, now, low, high);
+    if (drain_probe_loaded && drain_writes >= drain_probe_values.size())
+      fail("more DRAIN_MAX writes than reads in the probe run");
+    drain_written = 1'b1;
+    drain_cleared.delete();
+    for (int frame = low; frame <= high; frame++) begin
+      if (!drain_probe_loaded || drain_of(frame) == drain_probe_values[drain_writes])
+        drain_cleared.push_back(frame);
+    end
+    if (drain_probe_loaded && drain_cleared.size() == 0)
+      fail($sformatf(
+           "DRAIN_MAX write %0d in cycle %0d: the probe run read DRAIN_LAST %0d, no frame from %0d to %0d has that drain",
+           drain_writes,
+           now,
+           drain_probe_values[drain_writes],
+           low,
+           high
+           ));
+    if (low < high) begin
+      drain_writes_window++;
+      if (drain_cleared.size() != 0 && drain_cleared[$] < high) drain_writes_kept++;
+    end
+    drain_writes++;
+  endfunction
+
+  function automatic void check_counter_read(input logic [APB_ADDR_W-1:0] addr,
+                                             input logic [31:0] value);
+    longint now = longint'(cycle);
+    string name = register_name(addr);
+    logic [APB_ADDR_W-1:0] word = {addr[APB_ADDR_W-1:2], 2'b00};
+    longint expected;
+    int low;
+    int high;
+    bit match = 1'b0;
+    longint low_value;
+    longint high_value;
+    string seen;
+    string next_events;
+    string cleared_text;
+    counter_reads++;
+    advance_oldest(now);
+    seen = $sformatf("%s %0d in cycle %0d", name, value, now);
+    next_events = busy_events(busy_tlast.size() - 1);
+
+    case (word)
+      REG_FRAMES_IN, REG_FRAMES_OUT: begin
+        expected = longint'(busy_oldest);
+        for (int frame = busy_oldest; frame < busy_tlast.size(); frame++) begin
+          longint event_cycle = word == REG_FRAMES_IN ? busy_tlast[frame] : busy_last_beat[frame];
+          if (event_cycle >= 0 && event_cycle + COUNT_DELAY_CYCLES <= now) expected++;
+          if (event_cycle >= 0 && now - event_cycle inside {COUNT_DELAY_CYCLES - 1, COUNT_DELAY_CYCLES})
+            counter_edge_reads++;
+        end
+        if (value !== 32'(expected))
+          fail($sformatf("%s, expected %0d%s", seen, expected, busy_events(busy_tlast.size() - 1)));
+      end
+      REG_CLUSTERS, REG_COLLISIONS: begin
+        if (word == REG_CLUSTERS) expected = counted(records_taken, record_recent, now);
+        else expected = counted(collisions_taken, collision_recent, now);
+        if (value !== 32'(expected)) fail($sformatf("%s, expected %0d", seen, expected));
+      end
+      REG_HITS_ACCEPTED, REG_HITS_DROPPED, REG_OVERFLOWS, REG_ABORTS: begin
+        last_frame_range(1'b0, now, low, high);
+        if (low < high) counter_window_reads++;
+        for (int frame = low; frame <= high; frame++) begin
+          if (value === 32'(fill_sum(word, frame))) match = 1'b1;
+        end
+        next_events = busy_events(high + 1);
+        low_value   = fill_sum(word, low);
+        high_value  = fill_sum(word, high);
+        if (!match)
+          fail($sformatf(
+               "%s, expected the sum over frames 0 to j, j from %0d (%0d) to %0d (%0d)%s",
+               seen,
+               low,
+               low_value,
+               high,
+               high_value,
+               next_events
+               ));
+      end
+      REG_DRAIN_LAST: begin
+        last_frame_range(1'b1, now, low, high);
+        if (low < high) counter_window_reads++;
+        for (int frame = low; frame <= high; frame++) begin
+          if (value === 32'(drain_of(frame))) match = 1'b1;
+        end
+        next_events = busy_events(high + 1);
+        low_value   = drain_of(low);
+        high_value  = drain_of(high);
+        if (!match)
+          fail($sformatf(
+               "%s, expected the drain of a frame from %0d (%0d) to %0d (%0d)%s",
+               seen,
+               low,
+               low_value,
+               high,
+               high_value,
+               next_events
+               ));
+      end
+      default: begin
+        last_frame_range(1'b1, now, low, high);
+        if (low < high || drain_cleared.size() > 1) counter_window_reads++;
+        for (int frame = low; frame <= high; frame++) begin
+          if (!drain_written) begin
+            if (value === 32'(drain_max_of(0, frame))) match = 1'b1;
+          end else begin
+            foreach (drain_cleared[i]) begin
+              if (value === 32'(drain_max_of(drain_cleared[i] + 1, frame))) match = 1'b1;
+            end
+          end
+        end
+        next_events = busy_events(high + 1);
+        if (drain_written && drain_cleared.size() != 0)
+          cleared_text = $sformatf(
+              " after a write that cleared up to a frame from %0d to %0d",
+              drain_cleared[0],
+              drain_cleared[$]
+          );
+        if (!match)
+          fail($sformatf(
+               "%s, expected the largest drain up to a frame from %0d to %0d%s%s",
+               seen,
+               low,
+               high,
+               cleared_text,
+               next_events
+               ));
+      end
+    endcase
   endfunction
 
   // apb master, shared by the sequencer and the reset controller
@@ -975,14 +1332,16 @@ module hrl_tb #(
                             input logic [31:0] wdata, input logic [3:0] strb,
                             input int unsigned generation, input bit chain,
                             output logic [31:0] rdata, output bit error, output bit aborted);
+    logic [31:0] idle_data;
     aborted = 1'b0;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
     paddr   <= addr;
-    pwdata  <= write ? wdata : stimulus_word(STREAM_APB);
-    pstrb   <= write ? strb : 4'h0;
-    pprot   <= 3'(stimulus_random(STREAM_APB, 8));
+    idle_data = stimulus_word(STREAM_APB);
+    pwdata <= write ? wdata : idle_data;
+    pstrb  <= write ? strb : 4'h0;
+    pprot  <= 3'(stimulus_random(STREAM_APB, 8));
     @(posedge clk);
     if (resets_fired == generation) begin
       penable <= 1'b1;
@@ -1059,7 +1418,10 @@ module hrl_tb #(
       gap = chance(STREAM_GAP, gap_percent);
     end
     // a run now and then from the first word of a frame, to catch the rise of PAYLOAD_BUSY
-    if (!in_frame_open && status_random(4) == 0) status_run_due = STATUS_EDGE_RUN;
+    if (!in_frame_open && status_random(4) == 0) begin
+      status_run_due = STATUS_EDGE_RUN;
+      status_run_register = REG_STATUS;
+    end
     in_frame_open = !last;
     s_axis_tvalid <= 1'b1;
     s_axis_tdata  <= data;
@@ -1186,8 +1548,22 @@ module hrl_tb #(
     polling = 1'b0;
   endtask
 
-  // back-to-back STATUS reads, one every two cycles, given up at a reset
-  task automatic status_run(input int unsigned reads, input int follow_frame);
+  logic [APB_ADDR_W-1:0] status_run_register = REG_STATUS;
+
+  // Half of the background reads go to STATUS, the others to one of the counters. A run after an
+  // input or output frame end reads the counter of that event every second time.
+  function automatic logic [APB_ADDR_W-1:0] poll_address(
+      input logic [APB_ADDR_W-1:0] edge_register);
+    int unsigned choice;
+    if (edge_register != REG_STATUS && status_random(2) == 0) return edge_register;
+    choice = status_random(2 * COUNTER_REGISTERS);
+    if (choice < COUNTER_REGISTERS) return REG_STATUS;
+    return REG_FRAMES_IN + APB_ADDR_W'(4 * (choice - COUNTER_REGISTERS));
+  endfunction
+
+  // back-to-back reads, one every two cycles, given up at a reset
+  task automatic status_run(input int unsigned reads, input int follow_frame,
+                            input logic [APB_ADDR_W-1:0] edge_register);
     int unsigned generation = resets_fired;
     int unsigned after_last = 0;
     apb_lock = 1'b1;
@@ -1195,7 +1571,7 @@ module hrl_tb #(
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= 1'b0;
-    paddr <= REG_STATUS;
+    paddr <= poll_address(edge_register);
     pwdata <= status_random_state;
     pstrb <= 4'h0;
     pprot <= 3'(status_random(8));
@@ -1206,6 +1582,7 @@ module hrl_tb #(
       do @(posedge clk); while (!seen_pready && resets_fired == generation);
       if (resets_fired != generation) break;
       penable <= 1'b0;
+      paddr   <= poll_address(edge_register);
 
       // follow an output frame to two reads past its last beat
       if (follow_frame >= 0 && reads < STATUS_FRAME_RUN_MAX) begin
@@ -1239,9 +1616,18 @@ module hrl_tb #(
       if (finished || cut || apb_lock || release_edges <= INIT_LENGTH + 1) continue;
       follow_frame = status_frame_run;
       status_frame_run = -1;
-      if (follow_frame >= 0) status_run(2, follow_frame);
-      else if (status_run_due != 0) status_run(status_run_due, -1);
-      else status_run(1 + status_random(STATUS_RUN_MAX), -1);
+      if (follow_frame >= 0) begin
+        status_run(2, follow_frame, REG_STATUS);
+      end else if (status_run_due != 0) begin
+        // a run after an event starts on either cycle parity, so that its reads meet odd offsets
+        if (status_random(2) == 0) begin
+          @(edge_counted);
+          if (finished || cut || apb_lock) continue;
+        end
+        status_run(status_run_due, -1, status_run_register);
+      end else begin
+        status_run(1 + status_random(STATUS_RUN_MAX), -1, REG_STATUS);
+      end
     end
   end
 
@@ -1280,13 +1666,23 @@ module hrl_tb #(
     logic [31:0] rdata;
     bit error;
     bit aborted;
+    bit drain_max_access = item.addr[APB_ADDR_W-1:2] == REG_DRAIN_MAX[APB_ADDR_W-1:2];
     case (item.kind)
       ITEM_BEAT:  send_beat(item.data, item.last, in_beats_epoch == 0, generation);
       ITEM_WRITE: begin
-        apb_item_transfer(1'b1, item.addr, item.value, item.strb, chain_next, beat_next, rdata,
-                          error, aborted);
-        if (!aborted && error != !apb_mapped(item.addr))
-          fail($sformatf("stim line %0d: write %h pslverr %0d", item.line, item.addr, error));
+        if (drain_probe_fd != 0 && drain_max_access) begin
+          apb_item_transfer(1'b0, REG_DRAIN_LAST, '0, '0, chain_next, beat_next, rdata, error,
+                            aborted);
+          if (!aborted) begin
+            $fdisplay(drain_probe_fd, "%0d %h", drain_probe_reads, rdata);
+            drain_probe_reads++;
+          end
+        end else begin
+          apb_item_transfer(1'b1, item.addr, item.value, item.strb, chain_next, beat_next, rdata,
+                            error, aborted);
+          if (!aborted && error != !apb_mapped(item.addr))
+            fail($sformatf("stim line %0d: write %h pslverr %0d", item.line, item.addr, error));
+        end
       end
       ITEM_QUIESCE: begin
         while (!epoch_cut(generation) && out_frames < in_frames) @(posedge clk);
@@ -1297,6 +1693,9 @@ module hrl_tb #(
       end
       ITEM_READ: begin
         apb_item_transfer(1'b0, item.addr, '0, '0, chain_next, beat_next, rdata, error, aborted);
+
+        // the model's DRAIN_MAX follows the writes, which the probe run leaves out
+        if (drain_probe_fd != 0 && drain_max_access) aborted = 1'b1;
         if (!aborted && (error || (rdata & item.mask) !== item.value))
           fail($sformatf(
                "stim line %0d: read %h expected %h mask %h, seen %h pslverr %0d",
@@ -1373,6 +1772,7 @@ module hrl_tb #(
 
   initial begin : sequencer
     int unsigned generation;
+    string probe_text;
     if (!$value$plusargs("case=%s", case_dir)) begin
       $display("FAIL unknown: +case=<dir> is required");
       $fatal(1);
@@ -1418,6 +1818,17 @@ module hrl_tb #(
     read_stim({case_dir, "/stim.txt"});
     read_expected({case_dir, "/expected.txt"});
     read_frames({case_dir, "/frames.txt"});
+
+    // A probe run reads DRAIN_LAST in place of each DRAIN_MAX write. The writes of a run with the
+    // same seed then meet the drains as those reads saw them.
+    if ($value$plusargs("drain_probe_out=%s", drain_probe_out)) begin
+      drain_probe_fd = $fopen(drain_probe_out, "w");
+      if (drain_probe_fd == 0) fail($sformatf("cannot write %s", drain_probe_out));
+    end
+    if ($value$plusargs("drain_probe_in=%s", drain_probe_in)) begin
+      read_drain_probe(drain_probe_in);
+      drain_probe_loaded = 1'b1;
+    end
 
     wait_out_of_reset();
     generation = resets_fired;
@@ -1470,6 +1881,17 @@ module hrl_tb #(
     $display(
         "status bits %s: %0d reads with CTX_BUSY, %0d with WALK_ACTIVE, %0d with SCRUB_ACTIVE, %0d with both contexts empty",
         case_name, status_reads_ctx, status_reads_walk, status_reads_scrub, status_reads_quiet);
+    if (drain_probe_loaded) probe_text = " matched to the probe run";
+    if (drain_probe_loaded && drain_writes != drain_probe_values.size())
+      fail($sformatf(
+           "%0d DRAIN_MAX writes, %0d reads in the probe run",
+           drain_writes,
+           drain_probe_values.size()
+           ));
+    $display(
+        "counters %s: %0d reads, %0d in the cycle before or of a FRAMES_IN or FRAMES_OUT change, %0d inside a fill or drain window, %0d DRAIN_MAX writes, %0d inside a drain window, %0d of them before the newest drain%s",
+        case_name, counter_reads, counter_edge_reads, counter_window_reads, drain_writes,
+        drain_writes_window, drain_writes_kept, probe_text);
     $display(
         "status %s: %0d reads, %0d with EMIT_BUSY, %0d with PAYLOAD_BUSY, on the edges: header+%0d %0d, header+%0d %0d, tlast+%0d %0d, tlast+%0d %0d, first beat %0d, last beat+%0d %0d, last beat+%0d %0d",
         case_name, status_reads, status_reads_emit, status_reads_payload, PAYLOAD_RISE_CYCLES - 1,
@@ -1479,6 +1901,7 @@ module hrl_tb #(
     finished = 1'b1;
     $fclose(out_fd);
     if (beats_fd != 0) $fclose(beats_fd);
+    if (drain_probe_fd != 0) $fclose(drain_probe_fd);
     $display("PASS %s", case_name);
     $finish;
   end

@@ -205,8 +205,9 @@ def ctl_drain_clear(build):
             stim.read(REG_DRAIN_MAX)
 
             # The write lands before or after the release of the short frame, so DRAIN_MAX then
-            # holds its drain or zero. Only the bits outside that drain are compared, and the
-            # earlier maximum has some there.
+            # holds its drain or zero. The model cannot tell which and compares only the bits
+            # outside that drain, where the earlier maximum has some. The testbench checks the
+            # whole value against a probe run that reads DRAIN_LAST in the cycle of each write.
             cells = frames.scattered_singletons(rng, hits)
             stim.frame(frame_of(two_word_hits(rng, cells)) if hits else null_frame())
             for index in range(delay):
