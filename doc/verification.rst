@@ -9,7 +9,9 @@ after each quiesce. Under traffic it gives only the STATUS bits that read
 zero at every time (4, 6 and 7, and 5 in S), and it refuses any other read
 that is not preceded by a quiesce. The directed testbench ``dv/tb/hrl_tb.sv``
 drives the case, compares every output beat and register read, and fails on
-a mismatch, a bound assertion or its cycle watchdog. The walk and the
+a mismatch, a bound assertion or its cycle watchdog. Under traffic it checks
+STATUS and the counters itself, from the port events of each frame and the
+per-frame counts that the model writes to ``frames.txt``. The walk and the
 emitter, the two hardest units, also have testbenches of their own in
 ``dv/tests/walk`` and ``dv/tests/emit``, each with an independent
 expected-value computation.
@@ -211,9 +213,10 @@ traffic shape.
        accesses between the words of frames in flight
    * - ctl_drain_clear
      - a DRAIN_MAX write moved cycle by cycle across the release of a frame
-       of 0 to 3 hits. The write can fall either side of the release, so
-       the read after it compares only the bits outside that frame's drain,
-       which the earlier maximum of 101 sets
+       of 0 to 3 hits. The case runs twice, first with a DRAIN_LAST read in
+       place of each write, and the run with the writes must keep every
+       drain that the read in the cycle of its write did not yet show, the
+       write in the release cycle included (see Counters under traffic)
    * - ctl_config_drain
      - CTRL written before every frame while earlier frames wait, walk and
        leave behind a 15,000-cycle output stall, with 1,027-hit frames under
@@ -248,25 +251,132 @@ Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
 and each unbranched component leaves as exactly one cluster.
 
-In every case the testbench also reads STATUS in the background, in runs of
-back-to-back reads one every two cycles. A run starts at random every 20 to
-400 cycles, at the first word of a quarter of the input frames, after a
-quarter of the input and output frame ends, and at the first beat of one
-output frame in ten, which it follows to two reads past the frame's last beat.
-The testbench stamps the events H(k), T(k), F(k) and L(k) of the interface
-specification (section Busy bits) for every frame, taking from the model the
-input word of each frame that is stored first (``frames.txt`` of the case),
-and checks EMIT_BUSY, PAYLOAD_BUSY and the reserved bits of every STATUS read
-against the rules of that section, whichever process made the read. Each case
-prints a ``status`` line with the number of reads and the reads that fell on
-each edge of the busy windows.
+In every case the testbench also reads STATUS and the counters in the
+background, in runs of back-to-back reads one every two cycles. Half of the
+reads go to STATUS and the others to one of the ten registers from
+FRAMES_IN to DRAIN_MAX. A run starts at random every 20 to 400 cycles, at
+the first word of a quarter of the input frames, after a quarter of the
+input and output frame ends, and at the first beat of one output frame in
+ten, which it follows to two reads past the frame's last beat. A run after a
+frame end starts on either cycle parity and reads FRAMES_IN or FRAMES_OUT
+every second time. The testbench stamps the events A(k), H(k), T(k), F(k) and L(k) of the
+interface specification (sections Busy bits and Counter and status timing)
+for every frame, taking from the model the input word of each frame that is
+stored first, and checks EMIT_BUSY, PAYLOAD_BUSY and the reserved bits of
+every STATUS read against the rules of those sections, whichever process
+made the read. Each case prints a ``status`` line with the number of reads
+and the reads that fell on each edge of the busy windows.
 
 CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE follow internal events, so the
-testbench checks only where they must read 0. CTX_BUSY of context k mod 2 can
-be set only from the cycle after the first word of frame k is accepted to
-cycle L(k) + 1, WALK_ACTIVE only from cycle T(k) + 11 of some frame to its
-cycle L(k) + 1, and SCRUB_ACTIVE only where CTX_BUSY of some context can be
-set. A ``status bits`` line gives the reads with each bit set.
+testbench checks that they read 0 outside their windows. CTX_BUSY of context
+k mod 2 can be set only from cycle A(k) + 7 to L(k) - 1, WALK_ACTIVE only
+from T(k) + 11 to L(k) - 1 of a frame with accepted hits, and SCRUB_ACTIVE
+only from T(k) + 8 to F(k) - 1 of an aborted frame with a complete hit
+before its aborting word. A ``status bits`` line gives the reads with each
+bit set.
+
+Counters under traffic
+^^^^^^^^^^^^^^^^^^^^^^
+
+Every read of a counter or drain register, from the background runs or
+from the stimulus, is checked in the cycle of its access phase against the
+port events seen so far. The model gives for each frame its ACCEPTED,
+DROPPED, OVERFLOW and ABORT fields and whether its context is scrubbed, and
+for each cluster record the index of its last beat among the expected beats
+and its COLLISION bit. An event not seen yet lies after the read, which is
+all that the windows need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value checked in cycle t
+   * - FRAMES_IN, FRAMES_OUT
+     - exactly the frames with T(k) + 2 <= t, L(k) + 2 <= t
+   * - CLUSTERS, COLLISIONS
+     - exactly the cluster records (with COLLISION) whose last beat was taken
+       in cycle t - 2 or earlier
+   * - HITS_ACCEPTED, HITS_DROPPED, OVERFLOWS, ABORTS
+     - the sum of the model's field over frames 0 to j, for some j from the
+       last frame with F(j) <= t up to the frame before the first with
+       t < T(k) + 7
+   * - DRAIN_LAST
+     - 5n(j) + 1 for some j from the last frame with L(j) <= t up to the
+       frame before the first with t < T(k) + 5n(k) + 12, or 0 before the
+       first frame
+   * - DRAIN_MAX
+     - the largest drain of frames i + 1 to j, with j as for DRAIN_LAST and
+       i the frame whose drain DRAIN_LAST could show in the access phase of
+       the last DRAIN_MAX write (i = -1 without a write)
+
+Without more information a DRAIN_MAX write inside a drain window is checked
+for either outcome. For the cases of ``PROBE_CASES`` in the Makefile
+(ctl_drain_clear) the .sim result therefore comes from two runs with the
+same seed. The first reads DRAIN_LAST in place of each DRAIN_MAX write and
+writes the values to ``drain_probe.txt``. Reads and DRAIN_MAX writes change
+the timing of no other event, so in the second run, with the writes, i is
+narrowed to the frames whose drain equals the value read in the same cycle.
+The output beats of the two runs must be identical cycle for cycle, and the
+number of writes must equal the number of probe reads. A ``counters`` line
+gives the reads, those in the cycle before or of a FRAMES_IN or FRAMES_OUT
+change, those inside a fill or drain window, and the DRAIN_MAX writes inside
+a drain window with those that keep the newest drain.
+
+All 66 cases of each build passed these checks on this revision, with
+162,856 counter reads in F and 238,422 in S, and 164 DRAIN_MAX writes of
+ctl_drain_clear in each build matched to their probe reads (75 and 80 inside
+a drain window, 10 and 8 of them keeping the newest drain). Each check was
+also made to fail in build F by a throwaway copy of the testbench that moved
+one bound, with the checks delayed by up to 40 cycles where the moved bound
+needs a later event. The exact delays fail when moved by one cycle. The
+windows are wider than what the RTL shows in these cases, so the table gives
+the smallest move of 1, 2, 4, 8, 16 or 32 cycles that failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bound
+     - case
+     - smallest move that failed
+   * - FRAMES_IN at T(k) + 2
+     - flow_chain_small, ctl_drain_clear
+     - one cycle earlier or later
+   * - FRAMES_OUT at L(k) + 2
+     - flow_chain_small
+     - one cycle earlier or later
+   * - CLUSTERS and COLLISIONS at C + 2
+     - random_mix
+     - one cycle later
+   * - fill window start T(k) + 7
+     - flow_chain_small
+     - two cycles later (a new sum was read at T(k) + 8)
+   * - fill window end F(k)
+     - flow_chain_small
+     - 32 cycles earlier
+   * - drain window start T(k) + 5n(k) + 12
+     - ctl_drain_clear
+     - two cycles later (a null frame's drain was read at T(k) + 13)
+   * - drain window end L(k)
+     - flow_chain_small
+     - 32 cycles earlier
+   * - CTX_BUSY from A(k) + 7
+     - flow_chain_small
+     - two cycles later
+   * - WALK_ACTIVE from T(k) + 11
+     - flow_chain_small
+     - four cycles later
+   * - CTX_BUSY and WALK_ACTIVE up to L(k) - 1
+     - flow_chain_small
+     - eight cycles earlier
+   * - SCRUB_ACTIVE from T(k) + 8
+     - double_abort
+     - one cycle later
+   * - SCRUB_ACTIVE up to F(k) - 1
+     - double_abort
+     - 32 cycles earlier
+   * - DRAIN_MAX after a write, from the probe run
+     - ctl_drain_clear
+     - the outcome of the probe read reversed where it decides one
 
 Reset edges
 -----------
