@@ -323,7 +323,7 @@ change, those inside a fill or drain window, and the DRAIN_MAX writes inside
 a drain window with those that keep the newest drain.
 
 All 66 cases of each build passed these checks on this revision, with
-162,856 counter reads in F and 238,422 in S, and 164 DRAIN_MAX writes of
+183,994 counter reads in F and 258,165 in S, and 164 DRAIN_MAX writes of
 ctl_drain_clear in each build matched to their probe reads (75 and 80 inside
 a drain window, 10 and 8 of them keeping the newest drain). Each check was
 also made to fail in build F by a throwaway copy of the testbench that moved
