@@ -1103,13 +1103,14 @@ Other runs
      - SymbiYosys proofs on the walk and on emit at the small size
        (``formal/``)
    * - ``make mutants``
-     - the 29 deliberate test bugs of ``dv/mutants/table.md``, each applied
+     - the 30 deliberate test bugs of ``dv/mutants/table.md``, each applied
        to a copy of the RTL and run against its named case
    * - ``make power``
      - OpenSTA ``report_power`` on the synthesized netlist of each build with
        activity from the power_low and power_full cases
    * - ``make pnr``
-     - placement and routing of both builds at 128 hits a frame, see Layout
+     - placement and routing of every unit of both builds at full size, see
+       Layout
    * - ``make gls``
      - the cases smoke and record_mix on the synthesized or routed
        layout-size netlist of each build in Icarus, see Layout
@@ -1117,27 +1118,21 @@ Other runs
 Layout
 ------
 
-Both builds are placed and routed with the stock OpenROAD flow for ASAP7,
-from the same configuration (``syn/config_f.mk``, ``syn/config_s.mk``) and
-constraints (``syn/constraint_f.sdc``, ``syn/constraint_s.sdc``) that
-``make synth`` uses. At full size both builds are well over 40,000 cells, so
-the layout is made at a reduced size. The define ``HRL_LAYOUT`` sets frames
-of up to 128 hits (HIT_W = 7) and keeps all 256 channels and 64 bins. The
-cell banks, the walk's neighbor logic and the channel and bin arithmetic
-keep their full size. The arrays indexed by hit number, the hit numbers and
-counts, and the pending registers with their encoders shrink. The make
-variable ``HRL_SIZE=layout`` adds the define. ``make synth`` always runs at
-full size.
+Both builds are well over 40,000 cells, so they are placed and routed unit
+by unit at full size with the stock OpenROAD flow for ASAP7. Each instance of
+``hrl_top`` (hrl_loop, hrl_ingest, hrl_emit, hrl_hitbuf in F and hrl_ctl) is
+a run of its own, named for its build and unit (F_loop, S_ctl), with the
+unit as the top module. Every run of a build reads the same configuration
+(``syn/config_f.mk``, ``syn/config_s.mk``, with ``HRL_UNIT`` naming the
+unit) and constraints (``syn/constraint_f.sdc``, ``syn/constraint_s.sdc``)
+that ``make synth`` uses for the whole block. The unit's ports take their
+delays from the budget table ``syn/hrl_budget.tcl`` (Horley-TCE
+architecture, Layout partitions).
 
-128 hits is the smallest size at which every RAM indexed by hit number is
-still built from macros. At 64 hits the hit tables and commit queue banks are
-64 words deep and become flops, and a commit queue bank of F (64 x 67 bits)
-exceeds the 4,096-bit limit of the flow for a flop array.
-
-``make -C syn pnr-cells`` synthesizes both builds at the layout size with
-every module kept and prints the standard cells and macros of each module,
-summed over its instances. The count is a few percent above that of the flat
-netlist that the layout uses.
+``make -C syn synth-F_ingest`` and the like run the synthesis step of one
+unit and time it at WC with ideal clocks, with the worst port path of every
+budget row. ``make -C syn pnr-cells`` synthesizes both builds with every
+module kept and prints the standard cells and macros of each module.
 
 The macros are placed automatically with a halo of 5 um at the sides and
 2 um at the top and bottom (``MACRO_PLACE_HALO = 5 2``). The 10 um channels
@@ -1145,13 +1140,17 @@ between neighbouring macros keep standard-cell rows. With a 2 um halo the
 macros form solid walls and the clock buffers placed between them cannot be
 legalized.
 
-``make pnr`` runs the flow for each build to the end of the final report:
+``make pnr`` runs the flow for each unit to the end of the final report:
 floorplan with automatic macro placement, placement, clock tree, global and
 detailed routing, fill, extraction and the final report. The work folders
-are ``build/pnr/F`` and ``build/pnr/S``. The builds are laid out one after
-the other, because detailed routing of one build takes more than 17 GB. A report script then reads the
-flow's logs, its final metrics and the routed database with its extracted
-parasitics, and prints one row per build and corner.
+are ``build/pnr/<run>``. The units are laid out one after the other, because
+detailed routing of the loop takes about 21 GB. Before the flow starts, the
+run keeps the checksums of its unit's RTL files and of the config, and the
+commit it was made from. A report script then reads the flow's logs, its
+final metrics and the routed database with its extracted parasitics, and
+prints one row per run and corner. It fails a run whose checksummed files
+have changed since, or one whose port delays differ from those that the SDC
+and the budget table give now.
 
 .. list-table::
    :header-rows: 1
@@ -1188,17 +1187,23 @@ parasitics, and prints one row per build and corner.
 
 The script fails when a log, report or metric it needs is missing or cannot
 be parsed, when a check has no path at a corner, and on any failing column.
+A unit's result stands for the release only while the report passes on the
+current revision.
 
 Timing
 ~~~~~~
 
 The clock is 2,083 ps (480 MHz) at both corners. WC uses the slow RVT
-Liberty files (SS) and BC the fast ones (FF). Every input but the clock has
-a maximum delay of 30% of the period and a minimum delay of 0, is driven by
-a BUFx2 cell, and every output has the same delays and a 2 fF load.
+Liberty files (SS) and BC the fast ones (FF). Every input but the clock is
+driven by a BUFx2 cell and every output has a 2 fF load. The block's own
+ports have a maximum delay of 30% of the period and a minimum delay of 0.
+Ports between units take their delays from the budget table, with a minimum
+input delay of -25 ps for the skew between the units' clocks.
 
-The port delays are taken from the clock at the clock pin of the reset
-synchronizer (``-reference_pin``), not from the clock port. The clock tree of
+The port delays of ``hrl_top`` are taken from the clock at the clock pin of
+the reset synchronizer (``-reference_pin``), and those of a unit from the
+clock pin of one flop of the unit on its ungated clock, not from the clock
+port. The clock tree of
 the block has an insertion delay of about 0.7 ns at BC and 1 ns at WC, and
 the parent balances its own tree against it. Timed from the clock port
 instead, every input fails hold by the insertion delay and the hold buffers
@@ -1212,8 +1217,10 @@ Their Liberty setup and hold arcs on the enable pin make each gate a clock-gatin
 so the gate enables are timed like any other data pin at both corners.
 
 rst_n is asserted asynchronously and released through the two-flop reset
-synchronizer, so the port has a false path. The synchronizer output drives
-the reset pins of the design. Its recovery and removal checks are reported
+synchronizer in ``hrl_ctl``, so the port has a false path in ``hrl_top`` and
+in the ctl run. The synchronizer output drives the reset pins of the design,
+and in every other unit run the synchronized reset is an input of the flop
+class. Its recovery and removal checks are reported
 from the routed design, where the flow has buffered the reset tree.
 
 Each fakeram7 shape has one Liberty file without corners. Both corners read
