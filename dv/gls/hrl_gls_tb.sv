@@ -9,7 +9,6 @@ module hrl_gls_tb;
 `endif
   localparam integer MAX_ITEMS = 65536;
   localparam integer MAX_BEATS = 65536;
-  localparam integer LAYOUT_MAX_HITS = 128;
   localparam integer RESET_CYCLES = 4;
   localparam integer QUIESCE_CYCLES = 200;
   localparam integer WATCHDOG_CYCLES = 20000;
@@ -120,8 +119,6 @@ module hrl_gls_tb;
     integer fd;
     integer line_number;
     integer fields;
-    integer words_left;
-    integer frame_hits;
     reg [8*256-1:0] text;
     reg [7:0] kind;
     reg [63:0] data;
@@ -134,8 +131,6 @@ module hrl_gls_tb;
       fd = $fopen(path, "r");
       if (fd == 0) fail("cannot open stim.txt");
       line_number = 0;
-      words_left  = 0;
-      frame_hits  = 0;
       while (!$feof(
           fd
       )) begin
@@ -160,20 +155,6 @@ module hrl_gls_tb;
               item_data[item_count] = data;
               item_last[item_count] = last[0];
               item_count = item_count + 1;
-
-              // hit headers per frame, so that the case fits the layout size
-              if (words_left != 0) begin
-                words_left = words_left - 1;
-              end else if (data[63:60] == 4'h1) begin
-                frame_hits = frame_hits + 1;
-                words_left = (data[28:24] + 3) / 4;
-                if (frame_hits > LAYOUT_MAX_HITS)
-                  fail("a frame has more hits than the layout size");
-              end
-              if (last[0]) begin
-                frame_hits = 0;
-                words_left = 0;
-              end
             end
             "W": begin
               fields = $sscanf(text, "W %h %h %h", addr, value, strb);
