@@ -251,12 +251,6 @@ module hrl_gls_tb;
     end
   endfunction
 
-  function known_mismatch(input [63:0] seen, input [63:0] expected);
-    begin
-      known_mismatch = (|(seen ^ expected)) === 1'b1;
-    end
-  endfunction
-
   // Unknown bits are listed with their cycle and the run goes on, so that one run shows them all.
   // The test fails at the end.
   task note_unknown(input [8*16-1:0] name, input [63:0] bits);
@@ -273,7 +267,8 @@ module hrl_gls_tb;
     reg [63:0] apb_bits;
     reg [63:0] read_bits;
     begin
-      stream_bits = unknown_bits({61'd0, s_axis_tready, m_axis_tvalid, m_axis_tlast});
+      stream_bits = unknown_bits({61'd0, s_axis_tready, m_axis_tvalid,
+                                  m_axis_tvalid === 1'b1 ? m_axis_tlast : 1'b0});
       apb_bits = unknown_bits({62'd0, pready, pslverr});
       data_bits = m_axis_tvalid === 1'b1 ? unknown_bits(m_axis_tdata) : 64'd0;
       read_bits = psel && penable && !pwrite && pready === 1'b1 ? unknown_bits(prdata) : 64'd0;
@@ -299,7 +294,7 @@ module hrl_gls_tb;
     seen_pready  = pready;
     seen_prdata  = prdata;
     seen_pslverr = pslverr;
-    if (checking) check_known;
+    if (checking || rst_n === 1'b0) check_known;
 
     // no port offers or accepts a transfer in reset
     if (rst_n === 1'b0 && {s_axis_tready, m_axis_tvalid, pready} !== 3'b000)
@@ -311,12 +306,14 @@ module hrl_gls_tb;
   always @(posedge clk) begin
     cycle = cycle + 1;
     #(DRIVE_DELAY);
+    if (checking && seen_m_valid !== 1'b0 && seen_m_valid !== 1'b1)
+      fail($sformatf("m_axis_tvalid unknown at beat %0d", out_index));
     if (checking && seen_m_valid && m_axis_tready) begin
       last_activity = cycle;
       if (out_index >= beat_count)
         fail($sformatf("unexpected beat %0d: %h last %b", out_index, seen_m_data, seen_m_last));
-      data_wrong = known_mismatch(seen_m_data, expected_data[out_index]);
-      last_wrong = known_mismatch(seen_m_last, expected_last[out_index]);
+      data_wrong = seen_m_data !== expected_data[out_index];
+      last_wrong = seen_m_last !== expected_last[out_index];
       if (data_wrong || last_wrong)
         fail($sformatf(
              "beat %0d: expected %h last %b, seen %h last %b",
@@ -356,7 +353,11 @@ module hrl_gls_tb;
       next_cycle;
       penable = 1'b1;
       next_cycle;
-      while (!seen_pready) next_cycle;
+      while (seen_pready !== 1'b1) begin
+        if (seen_pready !== 1'b0)
+          fail($sformatf("stim line %0d: pready unknown", item_line[index]));
+        next_cycle;
+      end
       last_activity = cycle;
       case (item_kind[index])
         ITEM_WRITE:
@@ -402,7 +403,11 @@ module hrl_gls_tb;
       s_axis_tdata  = item_data[index];
       s_axis_tlast  = item_last[index];
       next_cycle;
-      while (!seen_s_ready) next_cycle;
+      while (seen_s_ready !== 1'b1) begin
+        if (seen_s_ready !== 1'b0)
+          fail($sformatf("stim line %0d: s_axis_tready unknown", item_line[index]));
+        next_cycle;
+      end
       last_activity = cycle;
       if (item_last[index]) in_frames = in_frames + 1;
       s_axis_tvalid = 1'b0;
