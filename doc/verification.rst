@@ -115,6 +115,11 @@ traffic shape.
        least three reservations straddling the end of each. Frames of 1 to 4
        segments are placed to straddle the last segment, and a 1,024-hit
        frame of eight-word hits holds a dropped hit and null words
+   * - flow_ring_wrap_short
+     - four frames of 1,000 two-word hits and one of 300, singletons with
+       ten four-hit tracks in each frame, whose last frame's entries run over
+       the end of the ID stack ring (F) and of the cluster record ring. It is
+       short enough for the gate-level test
    * - flow_rings_full
      - three rounds under a 40,000-cycle output stall, with long single
        clusters and one-hit frames. Two-word hits fill the rings first,

@@ -1,5 +1,5 @@
 GLS_ROOT := build/gls
-GLS_CASES ?= smoke record_mix
+GLS_CASES ?= smoke record_mix flow_ring_wrap_short
 GLS_STAGE ?= synth
 IVERILOG ?= iverilog
 VVP ?= vvp

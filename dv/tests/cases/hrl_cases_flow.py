@@ -297,6 +297,40 @@ def flow_ring_wrap(build):
     return stim
 
 
+# both rings round once in five frames, short enough for the gate-level test
+
+@case
+def flow_ring_wrap_short(build):
+    rng = random.Random(208)
+    stim = Stimulus()
+    group = []
+    for count in (1000, 1000, 1000, 1000, 300):
+        taken = set()
+        cells = []
+        for _ in range(10):
+            cells += frames.place(rng, frames.straight_track(0, 0, 4), taken)
+            taken.update(cells)
+        cells += frames.scattered_singletons(rng, count - len(cells), taken)
+        group.append(frame_of(short_hits(rng, cells)))
+
+    # one stack entry per hit and per cluster, one record per cluster, and the last frame's
+    # entries straddle the end of both rings
+    stack = 0
+    records = 0
+    for frame in group[:-1]:
+        result = result_of(frame)
+        stack += result.accepted + len(result.clusters)
+        records += len(result.clusters)
+    last = result_of(group[-1])
+    if not (stack < STACK_RING_DEPTH < stack + last.accepted + len(last.clusters)
+            and records < RECORD_RING_DEPTH < records + len(last.clusters)):
+        raise ValueError(f"the last frame starts at stack {stack} and record {records}")
+
+    stim.frames(group)
+    check_registers(stim)
+    return stim
+
+
 # full rings under a stalled output
 
 @case
