@@ -86,6 +86,19 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout run $* failed"; exit 1; }; } && \
 	  echo $$(( $$(date +%s) - start )) > $(PNR_ROOT)/$*/pnr_seconds.txt
 
+# Synthesis alone of a layout run, into the run's own folder, for the gate-level test of the
+# units. The run stops at the netlist, before the flow reads the SDC into its database.
+.PHONY: $(addprefix pnr-synth-,$(PNR_RUNS))
+
+$(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(PNR_ROOT)/$*
+	cd $(PNR_ROOT)/$* && $(call pnr_flow,$*) clean_synth > /dev/null
+	cd $(PNR_ROOT)/$* && \
+	  { $(call pnr_flow,$*) $(PNR_ROOT)/$*/results/asap7/hrl_$(call lower,$*)/base/1_2_yosys.v \
+	      > $(PNR_ROOT)/$*/synth.log 2>&1 || \
+	    { tail -n 40 $(PNR_ROOT)/$*/synth.log; echo "synthesis of layout run $* failed"; exit 1; }; }
+
 # one table row per build and corner, every build reported before a failure is returned
 corner_libs = $$($(call pnr_flow,$(1)) -s print-$(2)_LIB_FILES | sed 's/^$(2)_LIB_FILES: //')
 
