@@ -34,8 +34,8 @@ traffic shape.
      - a multi-hit cluster with fractional centroids as the first record after
        reset, singletons at the grid corners, blocks, rings, branches,
        turn-backs, zero and full-scale charge, a collision hit taken first,
-       dropped hits and a frame at TBIN_SHIFT 1, all within the layout size.
-       ``make gls`` runs it with smoke in both builds
+       dropped hits and a frame at TBIN_SHIFT 1. ``make gls`` runs it with
+       smoke and flow_ring_wrap_short in both builds
    * - random_mix
      - 40 frames of 1 to 1,024 hits back to back, with a TBIN_SHIFT change,
        so both contexts, the commit queue, the emission rings and several
@@ -877,8 +877,9 @@ Other runs
    * - ``make pnr``
      - placement and routing of both builds at 128 hits a frame, see Layout
    * - ``make gls``
-     - the cases smoke and record_mix on the synthesized or routed
-       layout-size netlist of each build in Icarus, see Layout
+     - the cases smoke, record_mix and flow_ring_wrap_short in Icarus on the
+       full-size netlist of each build, or on hrl_top over the netlists of
+       its units, see Layout
 
 Layout
 ------
@@ -991,92 +992,131 @@ change with the corner.
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gls`` runs the cases ``smoke`` and ``record_mix`` on the synthesized
-netlist of the layout run of each build (``1_2_yosys.v`` in ``build/pnr/<build>``), at the layout
-size. The synthesis step is run first if the netlist is missing or older
-than the RTL. ``GLS_STAGE=final`` takes the routed netlist of the last
-``make pnr`` instead, and fails if an RTL file is newer than that netlist.
-A netlist from another work folder is named for its build with
-``GLS_NETLIST_F`` or ``GLS_NETLIST_S`` (for example ``make gls-S
-GLS_STAGE=final GLS_NETLIST_S=<folder>/6_final.v``). It is read where it is,
-without the synthesis step, and with the same age check.
-The cases have at most 60 hits per frame, so their
-expected output is the same at both sizes, and the testbench fails on any
-frame with more than 128 hit headers.
+``make gls`` runs the cases ``smoke``, ``record_mix`` and
+``flow_ring_wrap_short`` on the full-size netlist of ``make synth`` for each
+build (``1_2_yosys.v`` in ``build/syn/<build>``). The synthesis of the build
+is run first if its netlist is missing or older than the RTL. A netlist from
+another work folder is named for its build with ``GLS_NETLIST_F`` or
+``GLS_NETLIST_S``. It is read where it is, without the synthesis step, and
+fails if an RTL file is newer. ``GLS_CASES`` replaces the list of cases. The
+logs are written to ``build/gls/<stage>/<build>``.
+
+``GLS_STAGE=final`` runs hrl_top with the routed netlist of every unit of the
+build (``6_final.v`` of each layout run ``<build>_<unit>``, made by ``make -C
+syn pnr-<build>_<unit>``) in place of that unit's RTL. ``GLS_STAGE=unit_synth``
+does the same with the synthesized netlist of each run (``1_2_yosys.v``, made
+by ``make -C syn pnr-synth-<build>_<unit>``, which stops the flow at the
+netlist). hrl_top, hrl_pkg and hrl_reset_sync stay RTL. A unit netlist that is
+missing or older than the RTL fails the target with the make target that
+makes it. ``GLS_PNR_ROOT`` points at the ``build/pnr`` folder of another work
+folder.
+
+Synthesis keeps the port names of a unit. A packed struct port becomes a
+vector of the same name and width, and the unpacked array port
+store_cell_rdata of hrl_loop and hrl_ingest becomes one vector of 176 bits
+with element [0][0] in the top bits. Icarus connects the packed structs of
+hrl_top to these vectors by name, but it fails on the BUILD parameter that
+hrl_top gives to a netlist module, and it cannot connect an unpacked array to
+a vector. Each unit that takes BUILD (ingest, loop, emit and ctl) therefore
+runs under a hand-written adapter in ``dv/gls`` (``hrl_<unit>_adapter.sv``).
+The adapter has the unit's name, parameters and ports and instantiates the
+netlist, which the target reads from a copy with the module renamed to
+``hrl_<unit>_netlist``. The netlist of hrl_hitbuf is read as it is. The target
+fails if Icarus reports a port connected with the wrong width.
 
 The netlist runs in Icarus Verilog with the ASAP7 cell models of the flow
 (``*RVT*.v`` and ``empty.v``) and without delays. The memories use the
-project's own model of every fakeram7 shape used in ``dv/gls/``, since the
-platform's models either OR write data into the array or are empty black
-boxes. Each model is single-port with registered read data. Its contents start unknown, its output is unknown
-after a write and after a cycle without ce_in, and an unknown enable, write
-enable or address makes the whole array unknown. The clock gates (ICGx1 for
-flops, ICGx4 for macro rows) use the models of the flow. Before compiling,
-the target prints the model file of every fakeram7 and ICG cell type that
-the netlist instantiates, and fails if one has none.
+project's own model of every fakeram7 shape used at full size in
+``dv/gls/``, since the platform's models either OR write data into the array
+or are empty black boxes. Each model is single-port with registered read
+data. Its contents start unknown, its output is unknown after a write and
+after a cycle without ce_in, and an unknown enable, write enable or address
+makes the whole array unknown. The clock gates (ICGx1 for flops, ICGx4 for
+macro rows) use the models of the flow. Before compiling, the target prints
+the model file of every fakeram7 and ICG cell type that the netlists
+instantiate, and fails if one has none.
 
 Every flop and memory word starts unknown and rst_n starts unknown, then is
 held low for four cycles. The testbench ``dv/gls/hrl_gls_tb.sv`` drives the
-case's input words with random gaps and its APB accesses, applies random
-output backpressure, compares every output beat and register read with the
-model's files, and checks that s_axis_tready, m_axis_tvalid and pready are
-low while rst_n is low. From the first cycle after reset release it lists
-every unknown bit of s_axis_tready, m_axis_tvalid, m_axis_tlast, pready and
-pslverr, of m_axis_tdata in every cycle with m_axis_tvalid high and of prdata
-in the access phase of every read, with its cycle, and fails at the end if
-there is any. Inputs change 0.1 ns after the rising edge and outputs are sampled
-0.05 ns before it. The test prints PASS or FAIL, and the make target fails
-unless the log holds PASS and no FAIL.
+case's input words with random gaps and its APB accesses, and applies random
+output backpressure. It checks:
 
-On this revision, with the ICGx4 gates on every macro row, both builds pass
-on their synthesized netlists at the layout size with no unknown output bit.
-The synthesized netlist of S is identical to the one that the layout of S
-started from.
+* every output beat against the model bit for bit, so an unknown bit of
+  tdata or tlast in a valid beat is a mismatch at that beat,
+* every register read against the model under its mask, with pslverr,
+* that s_axis_tready, m_axis_tvalid and pready are low while rst_n is low,
+* from the first cycle in reset to the end of the run, that s_axis_tready,
+  m_axis_tvalid, pready and pslverr are known in every cycle, m_axis_tlast
+  and m_axis_tdata in every cycle with m_axis_tvalid high, and prdata in the
+  access phase of every read with pready high.
+
+An unknown tvalid, s_axis_tready or pready stops the run at once. Other
+unknown bits are listed with their cycle and fail the run at its end.
+Inputs change 0.1 ns after the rising edge and outputs are sampled 0.05 ns
+before it. The test prints PASS or FAIL, and the make target fails unless the
+log holds PASS and no FAIL.
+
+On this revision both builds pass on the full-size netlists of ``make synth``
+with no unknown output bit, and hrl_top passes over the synthesized netlists
+of its units. Beats are output beats, cycles count from the start of the run,
+and the times are Icarus run times on this machine with other jobs running.
 
 .. list-table::
    :header-rows: 1
 
-   * - netlist
+   * - netlists
      - macros and clock gates
      - smoke
      - record_mix
-   * - F, ``1_2_yosys.v``
-     - 16 fakeram7_2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25, 60 ICGx4,
-       2 ICGx1
-     - PASS, 61 beats
-     - PASS, 725 beats
-   * - S, ``1_2_yosys.v``
-     - 16 fakeram7_2048x39, 16 of 128x64, 28 ICGx4, 2 ICGx1
-     - PASS, 28 beats
-     - PASS, 152 beats
-   * - S, after clock tree synthesis (written from ``4_cts.odb``)
-     - as above, with the clock tree, tap cells and resized cells of the flow
-     - PASS, 28 beats
-     - PASS, 152 beats
+     - flow_ring_wrap_short
+   * - F, ``1_2_yosys.v`` of ``make synth``
+     - 104 macros (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32),
+       68 ICGx4, 2 ICGx1
+     - PASS, 61 beats, 2,634 cycles, 96 s
+     - PASS, 725 beats, 3,826 cycles, 182 s
+     - PASS, 16,910 beats, 27,604 cycles, 1,690 s
+   * - S, ``1_2_yosys.v`` of ``make synth``
+     - 60 macros (28 fakeram7_2048x39, 32 of 128x64), 52 ICGx4, 2 ICGx1
+     - PASS, 28 beats, 2,612 cycles, 79 s
+     - PASS, 152 beats, 3,622 cycles, 120 s
+     - PASS, 16,620 beats, 27,208 cycles, 1,475 s
+   * - F, hrl_top over ``1_2_yosys.v`` of F_loop, F_ingest, F_emit,
+       F_hitbuf and F_ctl
+     - as F above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (24
+       macros, 8 ICGx4), emit (16, 8) and hitbuf (32, 20)
+     - PASS, 61 beats, 2,634 cycles, 90 s
+     - PASS, 725 beats, 3,826 cycles, 154 s
+     - PASS, 16,910 beats, 27,604 cycles, 1,590 s
+   * - S, hrl_top over ``1_2_yosys.v`` of S_loop, S_ingest, S_emit and
+       S_ctl
+     - as S above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (16
+       macros, 16 ICGx4) and emit (12, 4)
+     - PASS, 28 beats, 2,612 cycles, 73 s
+     - PASS, 152 beats, 3,622 cycles, 131 s
+     - PASS, 16,620 beats, 27,208 cycles, 1,234 s
 
-No routed netlist has been run, because no layout is routed.
+No routed netlist has been run (``GLS_STAGE=final``), because no unit is
+routed. flow_ring_wrap_short takes 25 to 30 minutes of Icarus time a build,
+close to 90% of the run, so ``make gls`` takes about an hour for both builds.
 
-The test was shown to fail on faults put into copies of these netlists and
-of one memory model. Every fault failed each case that it was run on.
+The test was shown to fail on faults forced onto the output ports of the F
+netlist of ``make synth`` by a second top module, in throwaway runs of smoke.
 
 .. list-table::
    :header-rows: 1
 
    * - fault
      - failure
-   * - F, m_axis_tdata bit 5 inverted at its output buffer
-     - mismatch at output beat 0
-   * - S, m_axis_tdata bit 3 inverted at its output buffer
-     - mismatch at output beat 0
-   * - F, reset pin of the m_axis_tvalid flop tied inactive
-     - m_axis_tvalid unknown in the first cycle of reset
-   * - F, pslverr driven unknown
-     - unknown pslverr from the first cycle after reset, then the first APB
-       access fails on it
-   * - F, m_axis_tlast driven unknown
-     - unknown m_axis_tlast from the first cycle after reset, then the
-       watchdog, because no output frame is seen to end (smoke only, the
-       record_mix run was stopped)
-   * - S, bit 0 of every word written to a fakeram7_128x64 made unknown
-     - unknown m_axis_tdata bit 0 in 13 cycles (smoke) and 79 cycles
-       (record_mix)
+   * - m_axis_tdata bit 5 unknown from reset release
+     - mismatch at output beat 0, which reads ``100a17cf080000X0``
+   * - m_axis_tlast unknown from reset release
+     - mismatch at output beat 0, tlast unknown
+   * - pready unknown from the first cycle of reset
+     - stops in the first cycle of reset
+   * - pslverr unknown from reset release
+     - the first register read (ID) fails on pslverr
+   * - prdata bit 9 unknown from reset release
+     - the first register read (ID) fails on its data, ``48524X46``
+
+On the revision before, six faults put into copies of the layout-size
+netlists and of one memory model also failed the test.

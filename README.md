@@ -79,7 +79,7 @@ make power    # OpenSTA report_power from simulation activity, both builds (outs
 make pnr      # layouts of both builds at 128 hits a frame and of F's loop at full size (outside CI)
 make -C syn pnr-cells  # standard cells and macros per module at the layout size
 make -C syn gate-audit # no clock-gate enable depends on RAM read data, both builds
-make gls      # gate-level test from X of the layout-size netlists in Icarus (outside CI)
+make gls      # gate-level test from X of the full-size netlists in Icarus (outside CI)
 ```
 
 `.ci/run` installs what these need and runs lint, test, elab, coverage,
@@ -137,7 +137,8 @@ revision.
 | layout, S, 128 hits a frame | second attempt, not routed, on the revision before the access-following gates: 33,185 standard cells and 32 macros after synthesis; at WC worst setup slack +174.2 ps after clock tree synthesis and +197.6 ps after global routing, one hold path at -1.35 ps before repair; first pass of detailed routing 7,978 violations in 45:42 at 22.4 GB, stopped in the second pass. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
 | layout, F, 128 hits a frame | not placed in either attempt: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | through global routing, not routed: 30,489 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,664 after placement, core 127,425 um2 at 50% utilization. After clock tree synthesis WC setup slack +1.17 ps (a bank read to the store_cell_rdata port budget), +145.5 ps register to register. After global routing WC setup +17.42 ps (an input to a hit-table macro), +132.3 ps register to register, BC hold +0.39 ps (an input to a bank's write data), no slew, cap or fanout violation. Stage times to global routing 32 minutes, peak 2.2 GB. Stopped at the start of detailed routing | as for S | `make pnr` (run F_loop) |
-| gate-level test from X, layout-size netlist | PASS in both builds on this revision's synthesized netlists (ICGx4 gates on every macro row), cases smoke and record_mix (61 and 725 output beats in F, 28 and 152 in S), no unknown output bit. On the revision before, S also passed on a copy of its netlist after clock tree synthesis, and six faults put into copies of the netlists and of one RAM model each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle after reset | `make gls` |
+| gate-level test from X, full-size netlists of `make synth` | PASS in both builds, cases smoke, record_mix and flow_ring_wrap_short (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
+| gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 27 minutes in F, 21 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test). The units of S are built with BUILD = BUILD_S, which config_s.mk now gives them | PASS | `make gls GLS_STAGE=unit_synth` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output over frames 10 to 209 as the
@@ -212,10 +213,12 @@ multiplexers of the full-size RAMs. The loop run below times the pending
 registers and encoders at full size. Ports are timed against the clock at the
 reset synchronizer with 30% of the period as the maximum and 0 as the minimum
 delay. The fakeram Liberty has no corners, so memory paths use the same
-figures at WC and BC. `make gls` runs the cases smoke and record_mix on the
-synthesized netlist of each build at the layout size, in Icarus, from X,
-with the project's own models of the fakeram macros, and fails on any
-unknown bit of an output that the specification defines in that cycle.
+figures at WC and BC. `make gls` runs the cases smoke, record_mix and
+flow_ring_wrap_short on the full-size netlist of each build from `make synth`,
+in Icarus, from X, with the project's own models of the fakeram macros, and
+fails on any unknown bit of an output that the specification defines in that
+cycle. With `GLS_STAGE=unit_synth` or `GLS_STAGE=final` it runs the RTL of
+hrl_top over the synthesized or routed netlists of the units.
 
 A third run, F_loop, lays out the critical loop of F alone at full size
 (1,024 hits, 256 channels, 64 bins): the walk, both contexts' cell banks and
@@ -361,15 +364,17 @@ must stay below 40,000.
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
   caught by the testbench.
-- The gate-level test from X has run on the synthesized netlists and, for S,
-  on a netlist after clock tree synthesis. No layout is routed, so a routed
-  netlist (`make gls GLS_STAGE=final`) has never been tested. The test runs
-  without delays, so it checks the function of the netlist from unknown state
-  and not its timing. Its beat comparison counts an unknown bit as a match,
-  so unknown data on an output beat is caught only by the check for unknown
-  output bits at the end of the run, or by the watchdog when tlast is
-  unknown. It runs two cases of at most 60 hits a frame, so no ring wraps at
-  gate level.
+- No routed netlist has been simulated (`make gls GLS_STAGE=final`), because
+  no unit is routed. The gate-level test has run on the full-size netlists of
+  `make synth` and on the RTL of hrl_top over the synthesized netlists of its
+  units. It runs without delays, so it checks the function of the netlists
+  from unknown state and not their timing. The units ingest, loop, emit and
+  ctl run under hand-written adapters in `dv/gls`, because Icarus passes no
+  parameter to a netlist module and cannot connect the unpacked
+  store_cell_rdata array to its flat netlist port. In flow_ring_wrap_short no
+  cluster's ID stack entries straddle the end of the ring (stack_wrap_cover of
+  the order checker is not reached in it), so at gate level that corner is not
+  covered.
 - When hrl_walk, hrl_idstore and both hrl_pend moved into hrl_loop, the run
   length of some cases under random initial state changed with the same
   seed (F smoke from 2,674 to 4,097 cycles), while every output still matched
