@@ -9,7 +9,6 @@ module hrl_gls_tb;
 `endif
   localparam integer MAX_ITEMS = 65536;
   localparam integer MAX_BEATS = 65536;
-  localparam integer LAYOUT_MAX_HITS = 128;
   localparam integer RESET_CYCLES = 4;
   localparam integer QUIESCE_CYCLES = 200;
   localparam integer WATCHDOG_CYCLES = 20000;
@@ -120,8 +119,6 @@ module hrl_gls_tb;
     integer fd;
     integer line_number;
     integer fields;
-    integer words_left;
-    integer frame_hits;
     reg [8*256-1:0] text;
     reg [7:0] kind;
     reg [63:0] data;
@@ -134,8 +131,6 @@ module hrl_gls_tb;
       fd = $fopen(path, "r");
       if (fd == 0) fail("cannot open stim.txt");
       line_number = 0;
-      words_left  = 0;
-      frame_hits  = 0;
       while (!$feof(
           fd
       )) begin
@@ -160,20 +155,6 @@ module hrl_gls_tb;
               item_data[item_count] = data;
               item_last[item_count] = last[0];
               item_count = item_count + 1;
-
-              // hit headers per frame, so that the case fits the layout size
-              if (words_left != 0) begin
-                words_left = words_left - 1;
-              end else if (data[63:60] == 4'h1) begin
-                frame_hits = frame_hits + 1;
-                words_left = (data[28:24] + 3) / 4;
-                if (frame_hits > LAYOUT_MAX_HITS)
-                  fail("a frame has more hits than the layout size");
-              end
-              if (last[0]) begin
-                frame_hits = 0;
-                words_left = 0;
-              end
             end
             "W": begin
               fields = $sscanf(text, "W %h %h %h", addr, value, strb);
@@ -270,12 +251,6 @@ module hrl_gls_tb;
     end
   endfunction
 
-  function known_mismatch(input [63:0] seen, input [63:0] expected);
-    begin
-      known_mismatch = (|(seen ^ expected)) === 1'b1;
-    end
-  endfunction
-
   // Unknown bits are listed with their cycle and the run goes on, so that one run shows them all.
   // The test fails at the end.
   task note_unknown(input [8*16-1:0] name, input [63:0] bits);
@@ -292,7 +267,8 @@ module hrl_gls_tb;
     reg [63:0] apb_bits;
     reg [63:0] read_bits;
     begin
-      stream_bits = unknown_bits({61'd0, s_axis_tready, m_axis_tvalid, m_axis_tlast});
+      stream_bits = unknown_bits({61'd0, s_axis_tready, m_axis_tvalid,
+                                  m_axis_tvalid === 1'b1 ? m_axis_tlast : 1'b0});
       apb_bits = unknown_bits({62'd0, pready, pslverr});
       data_bits = m_axis_tvalid === 1'b1 ? unknown_bits(m_axis_tdata) : 64'd0;
       read_bits = psel && penable && !pwrite && pready === 1'b1 ? unknown_bits(prdata) : 64'd0;
@@ -318,7 +294,7 @@ module hrl_gls_tb;
     seen_pready  = pready;
     seen_prdata  = prdata;
     seen_pslverr = pslverr;
-    if (checking) check_known;
+    if (checking || rst_n === 1'b0) check_known;
 
     // no port offers or accepts a transfer in reset
     if (rst_n === 1'b0 && {s_axis_tready, m_axis_tvalid, pready} !== 3'b000)
@@ -330,12 +306,14 @@ module hrl_gls_tb;
   always @(posedge clk) begin
     cycle = cycle + 1;
     #(DRIVE_DELAY);
+    if (checking && seen_m_valid !== 1'b0 && seen_m_valid !== 1'b1)
+      fail($sformatf("m_axis_tvalid unknown at beat %0d", out_index));
     if (checking && seen_m_valid && m_axis_tready) begin
       last_activity = cycle;
       if (out_index >= beat_count)
         fail($sformatf("unexpected beat %0d: %h last %b", out_index, seen_m_data, seen_m_last));
-      data_wrong = known_mismatch(seen_m_data, expected_data[out_index]);
-      last_wrong = known_mismatch(seen_m_last, expected_last[out_index]);
+      data_wrong = seen_m_data !== expected_data[out_index];
+      last_wrong = seen_m_last !== expected_last[out_index];
       if (data_wrong || last_wrong)
         fail($sformatf(
              "beat %0d: expected %h last %b, seen %h last %b",
@@ -375,7 +353,11 @@ module hrl_gls_tb;
       next_cycle;
       penable = 1'b1;
       next_cycle;
-      while (!seen_pready) next_cycle;
+      while (seen_pready !== 1'b1) begin
+        if (seen_pready !== 1'b0)
+          fail($sformatf("stim line %0d: pready unknown", item_line[index]));
+        next_cycle;
+      end
       last_activity = cycle;
       case (item_kind[index])
         ITEM_WRITE:
@@ -421,7 +403,11 @@ module hrl_gls_tb;
       s_axis_tdata  = item_data[index];
       s_axis_tlast  = item_last[index];
       next_cycle;
-      while (!seen_s_ready) next_cycle;
+      while (seen_s_ready !== 1'b1) begin
+        if (seen_s_ready !== 1'b0)
+          fail($sformatf("stim line %0d: s_axis_tready unknown", item_line[index]));
+        next_cycle;
+      end
       last_activity = cycle;
       if (item_last[index]) in_frames = in_frames + 1;
       s_axis_tvalid = 1'b0;
