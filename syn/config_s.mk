@@ -15,9 +15,6 @@ $(error HRL_UNIT must be top or one of $(HRL_UNITS))
 endif
 export DESIGN_NAME = hrl_$(HRL_UNIT)
 export DESIGN_NICKNAME = hrl_s_$(HRL_UNIT)
-# A unit takes its build from hrl_top, and most units default to F, so a unit laid out alone is
-# given the build here.
-export VERILOG_TOP_PARAMS = BUILD hrl_pkg::BUILD_S
 endif
 
 export VERILOG_DEFINES = -DSYNTHESIS -DHRL_BUILD_S
