@@ -641,9 +641,8 @@ The shape is chosen as follows:
 The halo keeps many small macros from being preferred to one large one. A
 cell bank of 2,048 x 11 fits eight fakeram7_256x32 of 2,809 um2 in all or one
 fakeram7_2048x39 of 3,387 um2, but with the halo the eight cost 6,757 um2
-and the one 5,174 um2. Flops are never chosen at full or layout size,
-because even the smallest array (the layout pointer table, 128 x 16) costs
-1,229 um2 in flops against 462 um2 for two fakeram7_64x25.
+and the one 5,174 um2. No array of the block is built from flops at full
+size.
 
 The tables give the choice for every RAM of the block. Instances are named
 from ``hrl_top``, the number in parentheses is the number of copies, and the
@@ -741,96 +740,6 @@ Full size (default defines):
      - 60
      - 106,392
      - 54.6%
-
-Layout size (``HRL_LAYOUT``, 128 hits a frame):
-
-.. list-table::
-   :header-rows: 1
-
-   * - instance
-     - depth x width
-     - shape
-     - rows x columns
-     - macros
-     - macro area (um2)
-     - bits used
-   * - ``u_loop.u_idstore.g_ctx[*].g_bank[*].u_bank`` (16)
-     - 2,048 x 8
-     - fakeram7_2048x39
-     - 1 x 1
-     - 16
-     - 54,192
-     - 20.5%
-   * - ``u_loop.u_idstore.g_ctx[*].u_hit_table`` (2)
-     - 128 x 52
-     - fakeram7_128x64
-     - 1 x 1
-     - 2
-     - 722
-     - 81.2%
-   * - ``g_hitbuf.u_hitbuf.g_ctx[*].u_ptr_table`` (2, F)
-     - 128 x 16
-     - fakeram7_64x25
-     - 2 x 1
-     - 4
-     - 315
-     - 64.0%
-   * - ``g_hitbuf.u_hitbuf.g_segment[*].u_segment`` (12, F)
-     - 256 x 64
-     - fakeram7_128x64
-     - 2 x 1
-     - 24
-     - 8,668
-     - 100.0%
-   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, F)
-     - 128 x 68
-     - fakeram7_128x64
-     - 1 x 2
-     - 4
-     - 1,445
-     - 53.1%
-   * - ``u_ingest.u_queue.g_bank[*].u_bank`` (2, S)
-     - 128 x 52
-     - fakeram7_128x64
-     - 1 x 1
-     - 2
-     - 722
-     - 81.2%
-   * - ``u_emit.g_idstack.g_bank[*].u_idstack`` (4, F)
-     - 256 x 17
-     - fakeram7_256x32
-     - 1 x 1
-     - 4
-     - 1,404
-     - 53.1%
-   * - ``u_emit.u_record``
-     - 512 x 128
-     - fakeram7_128x64
-     - 4 x 2
-     - 8
-     - 2,889
-     - 100.0%
-   * - ``u_emit.u_frames.g_bank[0].u_bank``
-     - 512 x 59
-     - fakeram7_128x64
-     - 4 x 1
-     - 4
-     - 1,445
-     - 92.2%
-   * - total F
-     -
-     - 16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25
-     -
-     - 66
-     - 71,079
-     - 36.5%
-   * - total S
-     -
-     - 16 of 2048x39, 16 of 128x64
-     -
-     - 32
-     - 59,970
-     - 27.3%
 
 The cell banks stay on fakeram7_2048x39 at both sizes and use less than a
 third of its bits, because every smaller shape needs eight macros or more
@@ -932,7 +841,7 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
        hrl_ingest_commit the head count and head flops of the commit queue,
        ctl_ingest_fill_grant_s1 of hrl_ctl, ctx_granted_c0, commit_ctx_c0,
        valid_c1, ctx_c1 and hit_c1
-   * - u_idstore hit table rows (8 per context, 1 at the layout size)
+   * - u_idstore hit table rows (8 per context)
      - scrub read, walk row select or commit write
      - 1
      - flops only: read_active_s1, ctx_s1 and row_s1 of hrl_idstore_scrub,
@@ -940,7 +849,7 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
        state, phase, take_s0, frame_last_s2, slot_hit_s0, neighbor_found_s3,
        neighbor_cell_s3, return_ok_s3, return_cell_s3, the offer flops of
        hrl_ctl and the candidate flops of the encoders (level2_s3)
-   * - u_hitbuf pointer table rows (4 per context, 2 at the layout size, F)
+   * - u_hitbuf pointer table rows (4 per context, F)
      - walk row select or commit write
      - 1
      - as for the hit table rows
@@ -986,18 +895,25 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
 Layout partitions
 -----------------
 
-The block is laid out unit by unit at full size. Each instance of
-``hrl_top`` (``u_ingest``, ``g_hitbuf.u_hitbuf`` in F, ``u_loop``, ``u_emit``
-and ``u_ctl``) is laid out on its own with its module as the top, from the
-same RTL, config and SDC (``make -C syn pnr-F_loop`` and the like). The block
-is laid out at 128 hits a frame.
+The block is over 40,000 standard cells in both builds, so it is laid out
+unit by unit at full size. Each instance of ``hrl_top`` (``u_ingest``,
+``g_hitbuf.u_hitbuf`` in F, ``u_loop``, ``u_emit`` and ``u_ctl``) is laid
+out on its own with its module as the top, from the build's one config and
+SDC (``make -C syn pnr-F_loop`` and the like, ``HRL_UNIT`` in the config).
+``hrl_top`` holds only these instances and their wiring.
 
 The loop that limits the walk runs from a cell bank read through the
 neighbor choice and the pending register's encoder to the next bank access.
-``hrl_loop`` (``rtl/hrl_loop.sv``) holds the units of that loop,
-``u_idstore``, ``g_pend[0]``, ``g_pend[1]`` and ``u_walk``. Laid out alone,
-the loop keeps the 10 hit-number flops of walk_emit_hit, which synthesis of
-``hrl_top`` removes because emit does not read them.
+``hrl_loop`` holds the units of that loop, ``u_idstore``, ``g_pend[0]``,
+``g_pend[1]`` and ``u_walk``, so that the loop is laid out whole. Laid out
+alone, the loop keeps the 10 hit-number flops of walk_emit_hit, which
+synthesis of ``hrl_top`` removes because emit does not read them.
+
+The die of a unit is sized by its core utilization (50%), and detailed
+routing memory follows the die. The loop's 32 macros are nearly all of its
+area. A loop core at 60% utilization and an aspect ratio of 1.2 left
+macro placement no legal solution with the 5 um and 2 um macro halos
+(MPL-0040), so the loop is laid out at 50%.
 
 Port timing
 ^^^^^^^^^^^
@@ -1024,11 +940,15 @@ the reset synchronizer does for ``hrl_top``.
 
 Every connection between two units takes its split of the period from one
 row of ``syn/hrl_budget.tcl``, which the SDC reads for both units. The row
-is chosen by the net name, which every unit port carries. The driving unit
-has the launch share of the row's class from the reference clock to its
-port. The receiving unit has the rest of the period less a wire allowance of
-50 ps. The block's own ports keep 30% of the period outside the block, as in
-``hrl_top``. Every minimum delay is 0.
+is chosen by the net name, which every unit port carries, and the first row
+that matches is taken. The driving unit has the launch share of the row's
+class from its reference clock to its port, and its output delay is the
+rest of the period. The receiving unit's input delay is the launch share
+plus an allowance of 50 ps for the wire between the units and the skew that
+the parent's clock tree leaves between their reference clocks. For hold,
+the receiving unit takes every input as changing 25 ps before its own
+reference edge. The block's own ports keep 30% of the period outside the
+block, with a minimum delay of 0, as in ``hrl_top``.
 
 .. list-table::
    :header-rows: 1
@@ -1039,6 +959,9 @@ port. The receiving unit has the rest of the period less a wire allowance of
    * - flop
      - 15%
      - a flop, with at most a buffer tree
+   * - select
+     - 25%
+     - a flop through a multiplexer or a few gates
    * - relay
      - 35%
      - a neighbor's flop passed on through one gate
@@ -1049,27 +972,30 @@ port. The receiving unit has the rest of the period less a wire allowance of
      - 55%
      - requests and gate enables decoded from flops in the cycle of use
    * - request
-     - 75%
-     - a RAM request that the loop decodes from a cell bank read
+     - 80%
+     - a RAM request that the walk chooses from its slot state and the
+       pending registers
 
 rst_sync_n, from the synchronizer in ``hrl_ctl``, is a flop row at every
 unit. The block's rst_n enters only ``hrl_ctl`` and is a false path there,
 as in ``hrl_top``. A path that passes straight through a unit counts for
-both of its rows.
+both of its rows. A change to a row voids the layouts of both units that it
+joins, and the layout report fails a run whose port delays differ from what
+the table gives now.
 
 The collision check of a commit is the one path that leaves a unit and
 comes back in the same cycle. It leaves the loop on store_cell_rdata (ram)
 and returns on ingest_store_cell_en, ingest_store_cell_we and the collision
-bit of ingest_store_row_wdata (decode), so ingest has 263 ps (12.6%) for it.
-``hrl_ingest_commit`` selects the cell's valid bit with a one-hot flop and an
-AND-OR for this reason.
+bit of ingest_store_row_wdata (decode), so ingest has 263 ps (12.6%) for it
+after the two wire allowances. ``hrl_ingest_commit`` selects the cell's valid
+bit with a one-hot flop and an AND-OR for this reason.
 
 Unit synthesis
 ^^^^^^^^^^^^^^
 
 ``make -C syn synth-F_ingest`` and the like synthesize one unit alone and
-time it at WC with ideal clocks against the table. The loop was not
-synthesized alone by this target.
+time it at WC with ideal clocks against the table. The loop figures are
+from the synthesis step of its layout run, timed in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -1077,66 +1003,65 @@ synthesized alone by this target.
    * - build
      - unit
      - cells
-     - flops
      - macros
      - worst slack, register to register (ps)
      - worst slack, ports (ps)
    * - F
+     - loop
+     - 31,930
+     - 32
+     - 1,016.6
+     - 164.5
+   * - F
      - ingest
      - 7,365
-     - 1,110
      - 24
      - 805.2
      - 78.3
    * - F
      - hitbuf
      - 5,235
-     - 829
      - 32
      - 1,707.6
-     - 182.6
+     - 109.9
    * - F
      - emit
      - 20,433
-     - 3,165
      - 16
      - 960.2
      - 207.5
    * - F
      - ctl
      - 3,477
-     - 585
      - 0
      - 1,085.8
      - 146.3
    * - S
      - ingest
      - 6,570
-     - 828
      - 16
      - 1,028.0
      - 78.7
    * - S
      - emit
      - 17,602
-     - 2,658
      - 12
      - 991.2
      - 207.5
    * - S
      - ctl
      - 3,577
-     - 576
      - 0
      - 1,067.1
      - 145.7
 
-The worst port path of each row, the lower of F and S, is listed below at
-the end that was synthesized. A flop row leaves its driver 312 ps, of which
-the clock to output delay of a flop with asynchronous reset takes 80 to
-110 ps before sizing, so no flop row has more than about 10% at its driver.
-The rst_n and rst_sync_n rows have no timed path before placement, because
-the reset tree is timed for recovery and removal only after it is buffered.
+The worst port path of each row, the lower of F and S where both have it,
+is listed below at the end that was synthesized. A flop row leaves its
+driver 312 ps, of which the clock to output delay of a flop with
+asynchronous reset takes 80 to 110 ps before sizing, so no flop row has more
+than about 10% at its driver. The rst_n and rst_sync_n rows have no timed
+path before placement, because the reset tree is timed for recovery and
+removal only after it is buffered.
 
 .. list-table::
    :header-rows: 1
@@ -1152,7 +1077,7 @@ the reset tree is timed for recovery and removal only after it is buffered.
    * - ctl_ingest_cfg
      - flop
      - ctl, 186.6
-     - ingest, 1,627.0
+     - ingest, 1,656.2
    * - ctl_ingest_payload_free, ctl_ingest_payload_segments (F)
      - decode
      - ctl, 747.7
@@ -1160,35 +1085,47 @@ the reset tree is timed for recovery and removal only after it is buffered.
    * - ctl_ingest_fill_grant
      - flop
      - ctl, 207.5
-     - ingest, 500.7
+     - ingest, 508.7
    * - ingest_ctl\_*
      - flop
      - ingest, 199.3
      - ctl, 760.8
-   * - ingest_store\_*
+   * - ingest_store_cell_en, ingest_store_cell_we
+     - decode
+     - ingest, 114.2
+     - loop, 497.6
+   * - ingest_store_row_wdata
      - decode
      - ingest, 78.3
-     - loop
-   * - ingest_pend_set\_*
+     - loop, 677.5
+   * - ingest_store_bank_gate
      - decode
-     - ingest, 930.9
-     - loop
+     - ingest, 508.7
+     - loop, 792.6
+   * - ingest_store\_* (other), ingest_pend_set\_*
+     - select
+     - ingest, 244.8
+     - loop, 973.9
    * - store_cell_rdata
      - ram
-     - loop
+     - loop, 540.7
      - ingest, 78.3
    * - ingest_hitbuf\_* (F)
      - decode
      - ingest, 914.0
      - hitbuf, 453.8
+   * - walk_store_row_sel (F)
+     - decode
+     - loop, 471.7
+     - hitbuf, 599.2
    * - walk_store_row\_* (F)
      - request
-     - loop
-     - hitbuf, 182.6
+     - loop, 471.7
+     - hitbuf, 109.9
    * - hitbuf_walk_ptr_rdata (F)
      - ram
      - hitbuf, 429.8
-     - loop
+     - loop, 1,138.6
    * - emit_hitbuf_word\_* (F)
      - decode
      - emit, 391.7
@@ -1200,30 +1137,26 @@ the reset tree is timed for recovery and removal only after it is buffered.
    * - ctl_pend_gate_en
      - decode
      - ctl, 934.1
-     - loop
-   * - ctl_pend_clear_all
-     - flop
-     - ctl, 207.5
-     - loop
-   * - ctl_store_scrub\_*
+     - loop, 827.7
+   * - ctl_pend_clear_all, ctl_store_scrub\_*
      - flop
      - ctl, 190.3
-     - loop
+     - loop, 1,347.6
    * - store_ctl\_*
      - flop
-     - loop
+     - loop, 193.5
      - ctl, 336.3
    * - ctl_walk_frame, ctl_walk_frame_valid
      - flop
      - ctl, 145.7
-     - loop
+     - loop, 471.7
    * - walk_ctl\_*
      - flop
-     - loop
+     - loop, 185.7
      - ctl, 819.2
    * - walk_emit\_*
      - flop
-     - loop
+     - loop, 164.5
      - emit, 636.4
    * - emit_ctl\_*
      - flop
@@ -1233,3 +1166,19 @@ the reset tree is timed for recovery and removal only after it is buffered.
      - 30% outside
      - ingest 641.3, emit 1,124.5, ctl 368.5
      -
+
+The figures of ingest and hitbuf are from the table of this revision. Those
+of emit and ctl are from the revision before the select class and the skew
+allowance, whose rows at emit and ctl are unchanged.
+
+Layout runs
+^^^^^^^^^^^
+
+The loop of F was laid out on revision ae5cf61, whose loop RTL and budget
+rows are those of this revision (``make -C syn pnr-F_loop``). It reached
+detailed routing with 31,930 standard cells and 32 macros after synthesis
+and a core of 127,676 um2. After global routing its worst setup slack at WC
+was +3.31 ps, on the path from a cell bank read to the store_cell_rdata port
+budget, and its worst hold slack at BC +26.66 ps. The run was stopped after
+the first iteration of detailed routing (1:04:15, 12,577 violations, a peak
+of 21.6 GB). No other unit has been laid out.

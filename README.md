@@ -75,10 +75,11 @@ make formal-emit-faults  # the deliberate emit order faults of formal/emit_order
 make formal-emit-response  # the bounded response of the order harness, not proved (outside CI, fails)
 make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
-make -C syn macros  # macros per shape, both builds and sizes, checked against the flow configs
+make -C syn macros  # macros per shape, both builds, checked against the flow configs
 make power    # OpenSTA report_power from simulation activity, both builds (outside CI)
-make pnr      # layouts of both builds at 128 hits a frame and of F's loop at full size (outside CI)
-make -C syn pnr-cells  # standard cells and macros per module at the layout size
+make pnr      # layout of every unit of both builds at full size (outside CI)
+make -C syn synth-F_ingest  # one unit synthesized alone and timed against the port budgets (outside CI)
+make -C syn pnr-cells  # standard cells and macros per module, both builds (outside CI)
 make -C syn gate-audit # no clock-gate enable depends on RAM read data, both builds
 make gls      # gate-level test from X of the full-size netlists in Icarus (outside CI)
 ```
@@ -107,10 +108,8 @@ and emit units have testbenches of their own in `dv/tests/`.
 ## Measured results
 
 Each figure names the make target that measured it. Figures are from this
-revision unless the row says otherwise. The layouts of S and F at 128 hits a
-frame, whose runs take most of the machine for hours, are from the revision
-before the access-following RAM gates. The full-size loop layout is from this
-revision.
+revision unless the row says otherwise. A layout row names the revision it
+was run on.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -130,14 +129,13 @@ revision.
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; E1 to E4 of `formal/emit_order_faults.md` each stop the proof, and E5, a stall at the ID stack wrap, passes it and fails the order checker's response assertion. The bounded response of the watched entries (1,690 cycles) is not proved: its induction fails, and a bounded run reached 10 cycles from reset. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults`, `make formal-emit-response` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
-| macros, layout size (128 hits a frame) | F: 66 (16 of 2048x39, 42 of 128x64, 4 of 256x32, 4 of 64x25), 71,079 um2, 36.5%. S: 32 (16 of 2048x39, 16 of 128x64), 59,970 um2, 27.3% | shapes that fit the arrays | `make -C syn macros` |
-| synthesis, F, full size | 68,334 cells, 104 macros, 213,163 um2, worst setup slack +408.3 ps (an APB read), +776.1 ps register to register, worst clock-gate enable +1,023.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| synthesis, S, full size | 58,836 cells, 60 macros, 112,490 um2, worst setup slack +383.9 ps, +746.4 ps register to register, worst clock-gate enable +943.1 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, F, full size | 68,517 cells, 104 macros, 213,129 um2, worst setup slack +404.2 ps (an APB read), +794.2 ps register to register, worst clock-gate enable +1,074.3 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S, full size | 58,859 cells, 60 macros, 112,412 um2, worst setup slack +438.5 ps, +841.8 ps register to register, worst clock-gate enable +1,108.7 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 109.9 ps (F hitbuf, the walk's pointer-table request); register to register at least +805.2 ps. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
 | power, F, slow corner, 480 MHz | 17.7 mW at 10% load, 27.5 mW at full load; macros 81.0% and 82.4% of it (13.4 mW of macro leakage). The revision before, with the RAMs clocked through the walk and while held, took 23.5 and 69.2 mW | printed | `make power` |
 | power, S, slow corner, 480 MHz | 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
-| layout, S, 128 hits a frame | second attempt, not routed, on the revision before the access-following gates: 33,185 standard cells and 32 macros after synthesis; at WC worst setup slack +174.2 ps after clock tree synthesis and +197.6 ps after global routing, one hold path at -1.35 ps before repair; first pass of detailed routing 7,978 violations in 45:42 at 22.4 GB, stopped in the second pass. BC, router DRC and timing after routing not measured | under 40,000 cells, routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` |
-| layout, F, 128 hits a frame | not placed in either attempt: 44,782 standard cells and 66 macros after synthesis, over the 40,000 limit at this size; worst setup slack +48.7 ps with ideal clocks after floorplan; stopped in macro placement to leave the memory to the routing of S | as for S | `make pnr` |
-| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | through global routing, not routed: 30,489 standard cells and 32 macros (16 fakeram7_2048x39, 16 of 128x64) after synthesis, 35,664 after placement, core 127,425 um2 at 50% utilization. After clock tree synthesis WC setup slack +1.17 ps (a bank read to the store_cell_rdata port budget), +145.5 ps register to register. After global routing WC setup +17.42 ps (an input to a hit-table macro), +132.3 ps register to register, BC hold +0.39 ps (an input to a bank's write data), no slew, cap or fanout violation. Stage times to global routing 32 minutes, peak 2.2 GB. Stopped at the start of detailed routing | as for S | `make pnr` (run F_loop) |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
+| layout, every other unit of F and S | not run | as for the loop | `make pnr` |
 | gate-level test from X, full-size netlists of `make synth` | PASS in both builds, cases smoke, record_mix and flow_ring_wrap_short (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
 | gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 27 minutes in F, 21 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test). The units of S are built with BUILD = BUILD_S, which config_s.mk now gives them | PASS | `make gls GLS_STAGE=unit_synth` |
 
@@ -194,75 +192,26 @@ walk's neighbor choice, which depends on the previous bank read, and missed
 setup after clock tree synthesis. Most of the macro power at 10% load is the
 leakage of the fakeram Liberty models, which does not depend on load.
 
-The layout is made at 128 hits a frame (HIT_W = 7 under the define
-`HRL_LAYOUT`, make variable `HRL_SIZE=layout`) with all 256 channels and 64
-bins, from the same config and SDC as `make synth`, because both builds are
-over 40,000 cells at full size. This is the smallest size at which every RAM
-indexed by hit number is still built from macros. The hits per frame set the
-depth of the hit tables, pointer tables, commit queue, ID stack and its ring,
-record ring, frame queue and payload segments, the width of hit numbers and
-counts, and the width of the pending registers and their encoders, which
-hold 128 bits here against 1,024 at full size. The cell banks, the walk's
-neighbor logic and the channel and bin arithmetic of ingest and emit,
-including the centroid divider, do not depend on it and keep their full
-size. The layout therefore times the loop from a bank's read data through
-the neighbor choice to the next bank access, the bank clock-gate enables and
-the record arithmetic as they are at full size. It does not time the
-full-size pending register and its two-level encoder on the way to the
-walk's choice of the next hit, nor the deeper tiling and wider read
-multiplexers of the full-size RAMs. The loop run below times the pending
-registers and encoders at full size. Ports are timed against the clock at the
-reset synchronizer with 30% of the period as the maximum and 0 as the minimum
-delay. The fakeram Liberty has no corners, so memory paths use the same
-figures at WC and BC. `make gls` runs the cases smoke, record_mix and
-flow_ring_wrap_short on the full-size netlist of each build from `make synth`,
-in Icarus, from X, with the project's own models of the fakeram macros, and
-fails on any unknown bit of an output that the specification defines in that
-cycle. With `GLS_STAGE=unit_synth` or `GLS_STAGE=final` it runs the RTL of
-hrl_top over the synthesized or routed netlists of the units.
-
-A third run, F_loop, lays out the critical loop of F alone at full size
-(1,024 hits, 256 channels, 64 bins): the walk, both contexts' cell banks and
-hit tables, and both pending registers with their encoders. These are the
-units of `hrl_loop` (instance u_loop of hrl_top), which the run takes as its
-top module. It is built from the same config and SDC as F, with
-`HRL_UNIT=loop`. Its ports are timed against the clock pin of the flop that
-drives walk_ctl_active, with 20% or 60% of the period left to the
-neighboring unit depending on the logic it has between the port and its
-flops, and 0 as the minimum delay (Horley-TCE architecture, Loop
-partition). `make -C syn pnr-F_loop PNR_STEP=floorplan` stops the run
-after the floorplan. The full-size RAMs outside the loop (commit queue,
-rings, frame queue, payload and pointer tables) are timed only by
-`make synth`, with ideal clocks.
-
-On the revision before the access-following gates, standard cells per module at the layout size, from a synthesis that keeps
-every module (`make -C syn pnr-cells`). The count is somewhat above that of
-the flat netlist that the layout uses (44,782 in F and 33,243 in S). hrl_ram_sp
-holds the read multiplexer and hold register of each RAM.
-
-| module | instances (F) | cells, F | cells, S |
-|---|---|---|---|
-| hrl_ram_sp | 40 | 7,886 | 3,044 |
-| hrl_emit_stack | 1 | 5,357 | 4,883 |
-| hrl_emit_fifo | 4 | 5,345 | 5,060 |
-| hrl_emit_div | 1 | 5,239 | 5,239 |
-| hrl_walk | 1 | 3,850 | 3,732 |
-| hrl_ingest_parse | 1 | 3,831 | 3,084 |
-| hrl_hitbuf | 1 | 2,764 | - |
-| hrl_ram_fifo | 2 | 1,812 | 1,517 |
-| hrl_ctl | 1 | 1,632 | 1,582 |
-| hrl_ctl_regs | 1 | 1,598 | 1,708 |
-| hrl_idstore | 1 | 1,591 | 1,591 |
-| hrl_pend | 2 | 1,458 | 1,458 |
-| hrl_emit_read | 1 | 1,412 | 903 |
-| hrl_pend_enc | 2 | 1,098 | 1,098 |
-| hrl_ingest_commit | 1 | 509 | 475 |
-| hrl_emit_axis | 1 | 421 | 279 |
-| hrl_emit | 1 | 259 | 22 |
-| hrl_idstore_scrub | 1 | 147 | 147 |
-| hrl_clkgate | 62 | 62 | 30 |
-| hrl_reset_sync | 1 | 8 | 8 |
-| total | | 46,279 and 66 macros | 35,862 and 32 macros |
+The layout is made unit by unit at full size (1,024 hits, 256 channels, 64
+bins), because both builds are over 40,000 cells. Each instance of hrl_top
+(hrl_loop, hrl_ingest, hrl_emit, hrl_hitbuf in F and hrl_ctl, which holds
+the reset synchronizer) is laid out as its own top from the build's one
+config and SDC, chosen by `HRL_UNIT` (run names such as F_loop, `make -C syn
+pnr-F_loop`). hrl_top holds only these instances and their wiring. hrl_loop
+holds the walk, both contexts' cell banks and hit tables, and both pending
+registers with their encoders, so the loop that limits the walk is laid out
+whole. Each unit's ports are timed against the clock pin of one flop on its
+ungated clock. Every connection between two units takes its split of the
+2,083 ps period from one row of `syn/hrl_budget.tcl`, read by the
+constraints of both units: the driver's launch share by the logic it has
+before the port, a 50 ps allowance for the wire and the skew between the
+units, and the rest to the receiver. For hold, a unit takes its inputs as
+changing 25 ps before its own reference edge. The block's own ports keep 30%
+of the period outside the block with a minimum delay of 0. A run keeps the
+checksums of its unit's RTL files and config, and the layout report fails a
+run whose inputs or port delays have changed since
+(doc/architecture.rst, Layout partitions). The fakeram Liberty has no
+corners, so memory paths use the same figures at WC and BC.
 
 The layout report counts standard cells after synthesis (synth) and in the
 routed design (cells). The routed count includes the buffers, inverters and
@@ -272,46 +221,36 @@ must stay below 40,000.
 
 ## Known issues
 
-- Neither build has a routed layout, so this revision is a release candidate.
-  Two attempts were made at 128 hits a frame. In the second, on the revision
-  before the access-following gates (the x4 macro row gates and a die at 50%
-  utilization, 128,798 um2 of core), S (33,185 standard cells and 32 macros)
-  had +174.2 ps of setup slack at WC after clock tree synthesis, and +197.6 ps
-  of setup slack with no overflow after global routing, where one hold path
-  to the write data of a record ring macro was at -1.35 ps before the router's
-  repair. The first pass of detailed routing took 45:42 and 22.4 GB and left
-  7,978 violations. The second pass would have taken about an hour more, so
-  the run was stopped 7 minutes into it to free the memory for the CI run
-  before the landing. The stage times and peaks of that run were: synthesis
-  1:39 and 0.4 GB, floorplan and macro placement 4:42 and 0.5 GB, placement
-  14:38 and 1.3 GB, clock tree 3:12 and 1.0 GB, global routing 20:59 and
-  2.1 GB, detailed routing 61 minutes when stopped and 22.4 GB. In the first
-  attempt detailed routing was stopped at 30% of its first pass. F is 44,782
-  standard cells after synthesis at 128 hits, so it misses the 40,000-cell
-  limit before layout, and it has not been placed. The cells outside the
-  hit-number arrays (the divider, the walk, the emit stack and FIFOs, parse
-  and ctl, about 30,000 in F) do not shrink with the hits per frame, so F
-  needs a layout unit by unit. Detailed routing of either build needs about
-  a whole machine of this size for two hours or more.
-- With the x4 gate cell on every macro row, no macro clock pin of S was over
-  the 320 ps slew limit after clock tree synthesis (35 were with the x1 cell).
-  Eight pins were over it by at most 25 ps, on clock buffer inputs and data
-  nets. The layout report does not check slew.
-- The full-size layout of the critical loop (run F_loop) ran on this
-  revision through global routing, with no setup, hold or slew violation at
-  WC and BC, and was stopped at the start of detailed routing before the
-  landing. No routed layout times the 1,024-bit pending registers and
-  encoders yet, and the router's DRC and the timing after detailed routing
-  are not measured.
+- No unit of either build has a routed layout, so this revision is a release
+  candidate. The layout is now made unit by unit at full size. The first
+  run, the loop of F, reached detailed routing with positive slack at both
+  corners (WC setup +3.31 ps after global routing), and its first routing
+  iteration took 1:04:15 and a peak of 21.6 GB, twice as long as the same
+  iteration of the loop on the revision before (31 minutes, 13,191
+  violations, 21.2 GB), which routed clean in 1:21:44 of detailed routing.
+  The run was stopped to free the machine for the CI run, so the router's
+  DRC and the timing after routing were not measured. The loop's flow takes
+  about two and a half hours of the whole machine, so each unit needs a
+  session's start of its own. A denser loop core (60% utilization, aspect
+  ratio 1.2), tried to bring the router's memory down, found no legal macro
+  placement with the 5 um halos. The layout report does not check slew.
+  The earlier attempts at 128 hits a frame, whose size is now gone, are
+  recorded in the history of this file.
 - The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
-  from the logic each driver has before the port. They are not taken from a
-  timed layout of the neighbors. After unit synthesis (`make -C syn
-  synth-F_ingest` and the like, every unit but the loop) every row meets its
-  budget, but the commit collision check in ingest has only 78.3 ps
-  (3.8%) because the round trip leaves ingest 263 ps, the pointer table
-  request of hitbuf (walk_store_row_) has 182.6 ps (8.8%), and every flop row
-  has at most about 10% at its driver. Wires and clock skew are not yet in
-  these figures (doc/architecture.rst, Layout partitions).
+  from the logic each driver has before the port, not from a timed layout of
+  the neighbors. With ideal clocks every row is met, but the commit
+  collision check leaves ingest 78.3 ps (3.8%), because it leaves the loop
+  and comes back in one cycle, the walk's pointer-table request leaves
+  hitbuf 109.9 ps (5.3%), and every flop row has at most about 10% at its
+  driver. Moving the collision select into the loop would remove the round
+  trip, but it changes the loop's RTL, whose layout run is this revision's.
+- The assembled block is not timed. Nothing builds the parent's clock tree
+  or checks that it leaves the units' reference clocks within the 25 ps of
+  hold and the 50 ps allowance of setup that the budgets assume, that the
+  nets between the units fit their wire allowance and the 2 fF port load,
+  or that the reference flops of ingest, emit and ctl, which time s_axis,
+  m_axis and APB, arrive together (doc/design_review.rst, R6-2, R6-3 and
+  R6-10).
 - Most of the power at 10% load is the leakage of the fakeram Liberty
   models (13.4 mW of 17.7 mW in F), which the clock gates cannot reduce. The
   larger number of smaller macros chosen to fit the arrays raised it from
@@ -320,7 +259,7 @@ must stay below 40,000.
   before: a 3-bit row decode after the walk's address multiplexer for the
   hit and pointer tables, and the beat issue and segment adder of emit for
   the payload. With ideal clocks after `make synth` the worst enable has
-  +1,025.3 ps (F) and +1,089.3 ps (S), which leaves room for a gate clock
+  +1,074.3 ps (F) and +1,108.7 ps (S), which leaves room for a gate clock
   that arrives earlier than the macro clock, but no layout has timed them
   with a clock tree. At the formal size every RAM is
   flops without a gate, so the walk proof checks the walk's gate outputs
@@ -364,8 +303,8 @@ must stay below 40,000.
   unloaded) and the cover that runs a watched frame to its frame record (emit
   task cover_frame, 12 minutes unloaded) run with make formal-emit-full, not
   in CI. Both passed on this revision.
-- The cell banks use 11 of the 39 bits of their fakeram7_2048x39 macros
-  (8 at the layout size), because every smaller shape needs at least eight
+- The cell banks use 11 of the 39 bits of their fakeram7_2048x39 macros,
+  because every smaller shape needs at least eight
   macros for 2,048 words and costs more once the placement halo is counted.
   They hold a quarter of the macro area in F and half of it in S at full
   size.
@@ -393,16 +332,10 @@ must stay below 40,000.
   cluster's ID stack entries straddle the end of the ring (stack_wrap_cover of
   the order checker is not reached in it), so at gate level that corner is not
   covered.
-- When hrl_walk, hrl_idstore and both hrl_pend moved into hrl_loop, the run
-  length of some cases under random initial state changed with the same
-  seed (F smoke from 2,674 to 4,097 cycles), while every output still matched
-  the model and the runs from all-zero and all-one initial state were
-  identical cycle for cycle. The cause has not been traced. The testbench
-  draws its output stall bursts from the simulator's random generator, which
-  also sets the random initial values.
-- The specification gives no delay from a port event to the counter that
-  counts it, and STATUS.CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE are defined by
-  internal events. The testbench therefore compares counters only after the
-  traffic has drained, and these three bits only where they must read 0. The
-  case ctl_drain_clear accepts either outcome of a DRAIN_MAX write that meets
-  a drain end, although the specification now states that the drain is kept.
+- STATUS.CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE are specified by windows at
+  the ports in which they may read 1, because fill, scrub and walk can run
+  any number of cycles ahead of a frame's output. No cycle in which they
+  must read 1 can be stated, so the testbench checks that they read 0
+  outside their windows and not that they rise. The fill, drain and
+  CTX_BUSY windows open about one cycle before anything the RTL was seen to
+  do, so a change of one cycle there is not caught.
