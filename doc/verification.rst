@@ -1252,7 +1252,7 @@ build (``6_final.v`` of each layout run ``<build>_<unit>``, made by ``make -C
 syn pnr-<build>_<unit>``) in place of that unit's RTL. ``GLS_STAGE=unit_synth``
 does the same with the synthesized netlist of each run (``1_2_yosys.v``, made
 by ``make -C syn pnr-synth-<build>_<unit>``, which stops the flow at the
-netlist). hrl_top, hrl_pkg and hrl_reset_sync stay RTL. A unit netlist that is
+netlist). hrl_top and hrl_pkg stay RTL. A unit netlist that is
 missing or older than the RTL fails the target with the make target that
 makes it. ``GLS_PNR_ROOT`` points at the ``build/pnr`` folder of another work
 folder.

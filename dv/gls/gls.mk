@@ -41,7 +41,7 @@ gls_netlists = $(if $(filter synth,$(GLS_STAGE)),$(call gls_top_netlist,$(1)),\
 gls_unit_sources = $(if $(filter $(2),$(GLS_ADAPTED)),\
   dv/gls/hrl_$(2)_adapter.sv $(GLS_ROOT)/$(1)/hrl_$(2)_netlist.v,$(call gls_unit_netlist,$(1),$(2)))
 gls_sources = $(if $(filter synth,$(GLS_STAGE)),$(call gls_top_netlist,$(1)),\
-  rtl/hrl_pkg.sv rtl/hrl_reset_sync.sv rtl/hrl_top.sv \
+  rtl/hrl_pkg.sv rtl/hrl_top.sv \
   $(foreach unit,$(GLS_UNITS_$(1)),$(call gls_unit_sources,$(1),$(unit))))
 
 .PHONY: gls gls-F gls-S

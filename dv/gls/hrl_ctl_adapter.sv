@@ -5,9 +5,9 @@ module hrl_ctl
 #(
     parameter build_e BUILD = BUILD_F
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic rst_sync_ready,
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n,
 
     // ingest
     output logic                                 ctl_ingest_enable,
