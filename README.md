@@ -96,10 +96,14 @@ specification alone and produces the exact output stream and register values
 for each case of `dv/tests/cases/hrl_cases*.py`. It also computes each rate
 case's bound from the ideal schedule of the specification
 (`dv/model/hrl_rate.py`). The testbench (`dv/tb/hrl_tb.sv`) drives the case
-with random input gaps and output backpressure, from random flop and RAM
-state, compares every output beat, runs the APB accesses and resets of the
-case, offers a word throughout every reset, reads STATUS in the first cycle
-after INIT, and stops on a cycle watchdog. Checker modules with concurrent
+with random input gaps and output backpressure from generators of its own,
+seeded per case, from random flop and RAM state, compares every output beat,
+runs the APB accesses and resets of the case, offers a word throughout every
+reset, reads STATUS in the first cycle after INIT, checks every STATUS and
+counter read under traffic against the port timing of the specification,
+and stops on a cycle watchdog. Four cases of each build run again from
+all-zero and all-one state and must give the same output beats on the same
+cycles. Checker modules with concurrent
 assertions are bound into every unit and the top (`dv/checkers/`). Every F
 case also passes a check with `scipy.ndimage.label` that each cluster lies in
 one component and each unbranched component leaves as one cluster. The walk
@@ -113,27 +117,27 @@ was run on.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 267 passed, 0 failed: every case of both builds with its label check, the model self-tests and the walk and emit unit benches. This is from the revision before the response assertion of the order checker. With it, the emit unit bench and 15 cases passed (F smoke, topologies, flow_rings_full, flow_ring_wrap, stall_long, random_mix, reset_emit, dense, rate_n1024, rate_random, sequence_wrap, S smoke, stall_long, flow_queue_full, reset_emit), and the full run was not repeated | all pass | `make test` |
+| top-level cases against the model, both builds | 279 passed, 0 failed: every case of both builds with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| STATUS busy bits under traffic | 767,814 STATUS reads in 132 runs, each checked against the port-event rules of the specification, no mismatch | no mismatch | `make test` |
-| enabled-flop fraction at 10% input load | 4.85% (F), 4.05% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 11.53% (F), 9.92% (S) | for comparison | `make test` (power_full) |
+| STATUS bits and counters under traffic | 328,628 STATUS reads and 444,803 counter and drain register reads in 134 runs, each checked at its access phase against the port-event rules of the specification, no mismatch. ctl_drain_clear: every DRAIN_MAX write that meets a drain end keeps the drain, 164 writes in each build | no mismatch | `make test` |
+| enabled-flop fraction at 10% input load | 5.01% (F), 4.25% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 11.68% (F), 10.11% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
-| macro clock enables per cycle | 0.88 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load. The revision before gave 5.56, 2.62, 39.29 and 27.33 | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
+| macro clock enables per cycle | 0.87 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
-| line and branch coverage, both builds | 99.4% of 348 line points, 99.7% of 572 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
-| deliberate test bugs (29 one-line RTL mutants) | all 29 killed, none equivalent, none waived, in the last run, which was before the collision check of commit changed and M35 left the table. Not run on this revision | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| CI run, clean clone, empty HOME | passed in 1,405 s on this 8-core machine with nothing else running (1,351 s in an earlier run of this revision's RTL, 1,084 s in the CI of the landing before) | under 30 minutes | `.ci/run` |
+| line and branch coverage, both builds | 99.4% of 348 line points, 99.6% of 568 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
+| deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived. M35 left the table when the collision select of commit removed its line, and M42 was drawn in its place | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| CI run, clean clone, empty HOME | passed in 1,542 s on this 8-core machine with nothing else running (1,482 s in the CI of the landing before) | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; E1 to E4 of `formal/emit_order_faults.md` each stop the proof, and E5, a stall at the ID stack wrap, passes it and fails the order checker's response assertion. The bounded response of the watched entries (1,690 cycles) is not proved: its induction fails, and a bounded run reached 10 cycles from reset. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults`, `make formal-emit-response` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | synthesis, F, full size | on ae5cf61, whose RTL differs from this revision only by the cluster side type moved into the emit package: 68,517 cells, 104 macros, 213,129 um2, worst setup slack +404.2 ps (an APB read), +794.2 ps register to register, worst clock-gate enable +1,074.3 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S, full size | on ae5cf61 as for F: 58,859 cells, 60 macros, 112,412 um2, worst setup slack +438.5 ps, +841.8 ps register to register, worst clock-gate enable +1,108.7 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 109.9 ps (F hitbuf, the walk's pointer-table request); register to register at least +805.2 ps. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
-| power, F, slow corner, 480 MHz | 17.7 mW at 10% load, 27.5 mW at full load; macros 81.0% and 82.4% of it (13.4 mW of macro leakage). The revision before, with the RAMs clocked through the walk and while held, took 23.5 and 69.2 mW | printed | `make power` |
-| power, S, slow corner, 480 MHz | 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
+| power, F, slow corner, 480 MHz | on 451af40, before this revision's RTL changes, not rerun: 17.7 mW at 10% load, 27.5 mW at full load; macros 81.0% and 82.4% of it (13.4 mW of macro leakage). The revision before, with the RAMs clocked through the walk and while held, took 23.5 and 69.2 mW | printed | `make power` |
+| power, S, slow corner, 480 MHz | on 451af40 as for F: 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
 | layout, every other unit of F and S | not run | as for the loop | `make pnr` |
 | gate-level test from X, full-size netlists of `make synth` | On revision 1159b63, before the walk, commit, ctl and emit changes of this revision, and not rerun on it: PASS in both builds, cases smoke, record_mix and flow_ring_wrap_short (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
@@ -169,8 +173,8 @@ and alternating sizes.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
 enables and clock gates themselves, over every register bit that the RTL
-declares: 9,067 in F and 7,590 in S. Synthesis at full size (`make synth`)
-keeps 8,923 and 7,214 flops of them. The
+declares: 9,083 in F and 7,606 in S. Synthesis at full size (`make synth`)
+keeps 8,939 and 7,230 flops of them. The
 others are constant or unused in their build, for example the committed field
 of the parse summaries or, in S, the payload pointers of the parse pipeline.
 Synthesis slack is taken after synthesis with ideal clocks and without the
@@ -261,8 +265,9 @@ must stay below 40,000.
   hit and pointer tables, and the beat issue and segment adder of emit for
   the payload. With ideal clocks after `make synth` the worst enable has
   +1,074.3 ps (F) and +1,108.7 ps (S), which leaves room for a gate clock
-  that arrives earlier than the macro clock, but no layout has timed them
-  with a clock tree. At the formal size every RAM is
+  that arrives earlier than the macro clock. The loop run timed the loop's
+  gates with its clock tree through global routing, with no negative slack.
+  The gates of the other units have not been timed with a clock tree. At the formal size every RAM is
   flops without a gate, so the walk proof checks the walk's gate outputs
   (a_walk_bank_gate_exact) but not that each access meets an open gate,
   which the bound assertions check in simulation alone.
@@ -313,11 +318,10 @@ must stay below 40,000.
   because the ready flop reserves room for two words of two entries each and
   ignores a pop in the same cycle. No rate case is affected.
 - The power checker counts every declared register bit, 144 more than
-  synthesis kept in F and 376 more in S on the revision before (not yet
-  synthesized on this one), so the enabled-flop fraction it prints is low by
-  about 2% (F) and 5% (S) of its value. The widths follow the
-  declarations, but a register added to the RTL must still be added to the
-  checker with its enable.
+  synthesis kept in F and 376 more in S, so the enabled-flop fraction it
+  prints is low by about 2% (F) and 5% (S) of its value. The widths follow
+  the declarations, but a register added to the RTL must still be added to
+  the checker with its enable.
 - Between 12 cycles after a frame's input tlast and its first output beat the
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
@@ -325,7 +329,9 @@ must stay below 40,000.
 - No routed netlist has been simulated (`make gls GLS_STAGE=final`), because
   no unit is routed. The gate-level test has run on the full-size netlists of
   `make synth` and on the RTL of hrl_top over the synthesized netlists of its
-  units. It runs without delays, so it checks the function of the netlists
+  units, both on revision 1159b63, before the walk, commit, ctl and emit
+  changes of this revision. The ctl adapter was changed for the synchronizer
+  in ctl and has not been run since. It runs without delays, so it checks the function of the netlists
   from unknown state and not their timing. The units ingest, loop, emit and
   ctl run under hand-written adapters in `dv/gls`, because Icarus passes no
   parameter to a netlist module and cannot connect the unpacked
