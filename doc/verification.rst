@@ -281,7 +281,7 @@ before its aborting word. A ``status bits`` line gives the reads with each
 bit set.
 
 Counters under traffic
-^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~
 
 Every read of a counter or drain register, from the background runs or
 from the stimulus, is checked in the cycle of its access phase against the
