@@ -133,14 +133,14 @@ was run on.
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; E1 to E4 of `formal/emit_order_faults.md` each stop the proof, and E5, a stall at the ID stack wrap, passes it and fails the order checker's response assertion. The bounded response of the watched entries (1,690 cycles) is not proved: its induction fails, and a bounded run reached 10 cycles from reset. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults`, `make formal-emit-response` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
-| synthesis, F, full size | on ae5cf61, whose RTL differs from this revision only by the cluster side type moved into the emit package: 68,517 cells, 104 macros, 213,129 um2, worst setup slack +404.2 ps (an APB read), +794.2 ps register to register, worst clock-gate enable +1,074.3 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| synthesis, S, full size | on ae5cf61 as for F: 58,859 cells, 60 macros, 112,412 um2, worst setup slack +438.5 ps, +841.8 ps register to register, worst clock-gate enable +1,108.7 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, F, full size | 68,517 cells, 104 macros, 213,129 um2, worst setup slack +404.2 ps (an APB read), +794.2 ps register to register, worst clock-gate enable +1,074.3 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S, full size | 58,859 cells, 60 macros, 112,412 um2, worst setup slack +438.5 ps, +841.8 ps register to register, worst clock-gate enable +1,108.7 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 109.9 ps (F hitbuf, the walk's pointer-table request); register to register at least +805.2 ps. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
 | power, F, slow corner, 480 MHz | on 451af40, before this revision's RTL changes, not rerun: 17.7 mW at 10% load, 27.5 mW at full load; macros 81.0% and 82.4% of it (13.4 mW of macro leakage). The revision before, with the RAMs clocked through the walk and while held, took 23.5 and 69.2 mW | printed | `make power` |
 | power, S, slow corner, 480 MHz | on 451af40 as for F: 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
 | layout, every other unit of F and S | not run | as for the loop | `make pnr` |
-| gate-level test from X, full-size netlists of `make synth` | On revision 1159b63, before the walk, commit, ctl and emit changes of this revision, and not rerun on it: PASS in both builds, cases smoke, record_mix and flow_ring_wrap_short (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
+| gate-level test from X, full-size netlists of `make synth` | On this revision, smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. On revision 1159b63, before the walk, commit, ctl and emit changes of this revision, flow_ring_wrap_short also passed (16,910 output beats in F, 16,620 in S), and it was not rerun. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
 | gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 27 minutes in F, 21 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test). The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S. On the same revision 1159b63 as the row above | PASS | `make gls GLS_STAGE=unit_synth` |
 
 Sustained input with the output always ready and the input always valid, in
@@ -329,8 +329,9 @@ must stay below 40,000.
 - No routed netlist has been simulated (`make gls GLS_STAGE=final`), because
   no unit is routed. The gate-level test has run on the full-size netlists of
   `make synth` and on the RTL of hrl_top over the synthesized netlists of its
-  units, both on revision 1159b63, before the walk, commit, ctl and emit
-  changes of this revision. The ctl adapter was changed for the synchronizer
+  units. On this revision only smoke and record_mix ran, on the full-size
+  netlists. flow_ring_wrap_short and the unit netlists ran on revision
+  1159b63, before the walk, commit, ctl and emit changes of this revision. The ctl adapter was changed for the synchronizer
   in ctl and has not been run since. It runs without delays, so it checks the function of the netlists
   from unknown state and not their timing. The units ingest, loop, emit and
   ctl run under hand-written adapters in `dv/gls`, because Icarus passes no
