@@ -288,8 +288,9 @@ reset and a TBIN_SHIFT write in mid-frame.
        count, and the layout report fails a layout of 40,000 cells or more.
        S is 33,243 cells at that size. F is 44,782, because most of its
        cells do not depend on the hits per frame, so F is open until it is
-       laid out unit by unit.
-     - make -C syn pnr-cells, make pnr
+       laid out unit by unit. Both builds are now laid out unit by unit at
+       full size and the reduced size is gone (R6-1 to R6-12).
+     - make pnr, and the layout report fails a run of 40,000 cells or more
    * - R5-1
      - high
      - A hit at channel 255, bin b, whose only neighbor is at channel 254,
