@@ -74,14 +74,14 @@ set budget_block_pct 0.3
 set budget_block_ports {s_axis_* m_axis_* psel penable pwrite paddr* pwdata* pstrb* pprot* prdata*
   pready pslverr}
 
-proc budget_class {port_name} {
+# the first row whose pattern matches the port, or an empty row
+proc budget_row {port_name} {
   foreach row $::budget_connections {
-    lassign $row pattern class
-    if {[string match $pattern $port_name]} {
-      return $class
+    if {[string match [lindex $row 0] $port_name]} {
+      return $row
     }
   }
-  return ""
+  return {}
 }
 
 proc budget_is_block_port {port_name} {
@@ -102,7 +102,7 @@ proc budget_port_delays {port_name direction period} {
     set arrival [expr {$period * $::budget_block_pct}]
     set min_arrival 0.0
   } else {
-    set class [budget_class $base]
+    set class [lindex [budget_row $base] 1]
     if {$class eq ""} {
       error "port $port_name matches no connection of the budget table"
     }

@@ -109,18 +109,13 @@ if {[llength $gate_enables] > 0} {
   error "no clock-gate enable pin found"
 }
 
-# A unit's ports are grouped by the row of the budget table that times them, the first row whose
-# pattern matches, as in budget_apply.
-proc budget_row {port_name} {
+# a unit's ports are grouped by the row of the budget table that times them
+proc port_row {port_name} {
   if {[budget_is_block_port $port_name]} {
     return {block block}
   }
-  foreach row $::budget_connections {
-    if {[string match [lindex $row 0] $port_name]} {
-      return $row
-    }
-  }
-  return {none none}
+  set row [budget_row $port_name]
+  return [expr {$row eq "" ? {none none} : $row}]
 }
 
 set row_lines {}
@@ -132,7 +127,7 @@ if {$top ne "hrl_top"} {
     if {$base eq "clk"} {
       continue
     }
-    set row [budget_row $base]
+    set row [port_row $base]
     set direction [get_property $port direction]
     if {![dict exists $rows $row]} {
       dict set rows $row [dict create input {} output {}]
