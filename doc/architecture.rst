@@ -913,7 +913,15 @@ The die of a unit is sized by its core utilization (50%), and detailed
 routing memory follows the die. The loop's 32 macros are nearly all of its
 area. A loop core at 60% utilization and an aspect ratio of 1.2 left
 macro placement no legal solution with the 5 um and 2 um macro halos
-(MPL-0040), so the loop is laid out at 50%.
+(MPL-0040), so the loop is laid out at 50%. Ingest is laid out at 25%,
+because the halos of its commit queue's 24 small macros (16 in S) take more
+than a core at 50% and macro placement finds no room for the standard cells
+(MPL-0065).
+
+A run keeps the checksums of its unit's RTL files and the config's settings as
+its unit resolves them, and the layout report fails a run whose files or
+settings have changed since. A setting that applies to one unit therefore
+leaves the layouts of the others standing.
 
 Port timing
 ^^^^^^^^^^^

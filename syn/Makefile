@@ -85,9 +85,10 @@ $(addprefix sta-,$(SYNTH_RUNS)): sta-%:
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-report
 
-# The checksums of the RTL files of the run's unit and its config are kept with the run, and the
-# report fails a run whose inputs have changed since. The report script compares the port delays
-# of the run with those that the SDC and budget table give now.
+# The checksums of the RTL files of the run's unit and the config's settings as the unit resolves
+# them are kept with the run, and the report fails a run whose inputs have changed since, so a
+# setting of one unit leaves the runs of the others standing. The report script compares the port
+# delays of the run with those that the SDC and budget table give now.
 unit_files = cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -p " \
 	  read_liberty -lib $(macro_libs); \
 	  read_slang --keep-hierarchy -D SYNTHESIS $(if $(filter S_%,$(1)),-D HRL_BUILD_S) \
@@ -97,8 +98,15 @@ unit_files = cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -p " \
 	modules=$$(sed -n 's/^  *\(hrl_[a-z_]*\).*/\1/p' $(2) | sort -u); \
 	sources=$$(for module in $$modules; do ls rtl/$$module.sv; done); \
 	packages=$$(grep -ohE '\bhrl_([a-z]+_)?pkg\b' $$sources | sort -u); \
-	echo $$sources; for package in $$packages; do echo rtl/$$package.sv; done; \
-	ls syn/config_$(call lower,$(call run_build,$(1))).mk
+	echo $$sources; for package in $$packages; do echo rtl/$$package.sv; done
+
+# every variable that the config sets, less those of make and the file list, which the
+# checksums cover
+unit_settings = env -u MAKEFLAGS -u MFLAGS $(MAKE) -s --no-print-directory \
+	  -f $(SYN_DIR)/config_$(call lower,$(call run_build,$(1))).mk HRL_UNIT=$(call run_unit,$(1)) \
+	  --eval 'hrl_settings: ; @: $$(foreach v,$$(sort $$(.VARIABLES)),$$(if $$(filter file,$$(origin $$v)),$$(info $$v = $$($$v))))' \
+	  hrl_settings | grep -vE '^(\.[A-Z_]+|CURDIR|MAKEFILE_LIST|MAKEFLAGS|SHELL|VERILOG_FILES) ' \
+	  | sed 's|$(HRL_ROOT)|$$HRL_ROOT|g'
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -107,6 +115,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	files=$$($(call unit_files,$*,$(PNR_ROOT)/$*/modules.txt) | sort -u) && \
 	  cd $(HRL_ROOT) && sha256sum $$files > $(PNR_ROOT)/$*/inputs.sha256 && \
 	  git rev-parse HEAD > $(PNR_ROOT)/$*/revision.txt
+	$(call unit_settings,$*) > $(PNR_ROOT)/$*/settings.txt
 	cd $(PNR_ROOT)/$* && start=$$(date +%s) && \
 	  { $(call pnr_flow,$*) $(PNR_STEP) > $(PNR_ROOT)/$*/flow.log 2>&1 || \
 	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout run $* failed"; exit 1; }; } && \
@@ -140,8 +149,11 @@ pnr-report:
 	$(foreach run,$(PNR_RUNS),$(call pnr_report_build,$(run))) \
 	HRL_HEADER=1 $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
 	  > $(PNR_ROOT)/summary.txt; \
+	$(foreach run,$(PNR_RUNS),$(call unit_settings,$(run)) > $(PNR_ROOT)/$(run)/settings_now.txt;) \
 	for build in $(PNR_RUNS); do \
-	  (cd $(HRL_ROOT) && sha256sum --quiet -c $(PNR_ROOT)/$$build/inputs.sha256) >> $(PNR_ROOT)/summary.txt 2>&1 || \
+	  { (cd $(HRL_ROOT) && sha256sum --quiet -c $(PNR_ROOT)/$$build/inputs.sha256) && \
+	    diff $(PNR_ROOT)/$$build/settings.txt $(PNR_ROOT)/$$build/settings_now.txt; } \
+	    >> $(PNR_ROOT)/summary.txt 2>&1 || \
 	    { echo "FAIL build $$build: its inputs have changed since the run of $$(cat $(PNR_ROOT)/$$build/revision.txt 2> /dev/null)" \
 	      >> $(PNR_ROOT)/summary.txt; status=1; }; \
 	  if test -s $(PNR_ROOT)/$$build/pnr_summary.txt; then \

@@ -41,6 +41,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan
 # the die is sized for the macros, and detailed routing memory follows the die
 export CORE_UTILIZATION = 50
+# the halos of the commit queue's many small macros need more than half of a core at 50%
+ifeq ($(HRL_UNIT),ingest)
+export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY = 0.55
 # wide channels keep rows between the macros, where clock buffers are placed
 export MACRO_PLACE_HALO = 5 2
