@@ -918,6 +918,11 @@ because the halos of its commit queue's 24 small macros (16 in S) take more
 than a core at 50% and macro placement finds no room for the standard cells
 (MPL-0065).
 
+Hold is repaired to a margin of 20 ps after clock tree synthesis and after
+global routing, because the flow repairs nothing after detailed routing, and
+the routed parasitics of the first ctl run took 3.9 ps from an input path
+that global routing had left at zero slack.
+
 A run keeps the checksums of its unit's RTL files and the config's settings as
 its unit resolves them, and the layout report fails a run whose files or
 settings have changed since. A setting that applies to one unit therefore

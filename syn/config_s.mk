@@ -48,3 +48,7 @@ endif
 export PLACE_DENSITY = 0.55
 # wide channels keep rows between the macros, where clock buffers are placed
 export MACRO_PLACE_HALO = 5 2
+
+# Hold is repaired to 20 ps, because no repair follows detailed routing and its parasitics took
+# 4 ps from a ctl input path that global routing left at zero.
+export HOLD_SLACK_MARGIN = 20
