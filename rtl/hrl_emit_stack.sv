@@ -453,25 +453,26 @@ module hrl_emit_stack
   );
 
   // record assembly
+  // a cluster without charge is placed at 32 (min + max), the midpoint in 1/64 units
+  localparam int unsigned MIDPOINT_SHIFT = CENTROID_FRAC_W - 1;
+
   always_comb begin
-    record_next             = '0;
-    record_next.word_type   = WT_CLUSTER;
-    record_next.collision   = side_head.collision;
-    record_next.frame_edge  = side_head.frame_edge;
-    record_next.channel_min = 8'(side_head.channel_min);
-    record_next.channel_max = 8'(side_head.channel_max);
-    record_next.bin_min     = 6'(side_head.bin_min);
-    record_next.bin_max     = 6'(side_head.bin_max);
-    record_next.hit_count   = 11'(side_head.count);
-    record_next.peak        = side_head.peak;
-    record_next.charge      = side_head.charge;
+    record_next                            = '0;
+    record_next.word_type                  = WT_CLUSTER;
+    record_next.collision                  = side_head.collision;
+    record_next.frame_edge                 = side_head.frame_edge;
+    record_next.channel_min[CH_W-1:0]      = side_head.channel_min;
+    record_next.channel_max[CH_W-1:0]      = side_head.channel_max;
+    record_next.bin_min[BIN_W-1:0]         = side_head.bin_min;
+    record_next.bin_max[BIN_W-1:0]         = side_head.bin_max;
+    record_next.hit_count[HIT_COUNT_W-1:0] = side_head.count;
+    record_next.peak                       = side_head.peak;
+    record_next.charge                     = side_head.charge;
     if (side_head.charge_zero) begin
-      record_next.channel_centroid = CENTROID_W'({
-        (CH_W + 1)'(side_head.channel_min) + (CH_W + 1)'(side_head.channel_max), 5'd0
-      });
-      record_next.bin_centroid = CENTROID_W'({
-        (BIN_W + 1)'(side_head.bin_min) + (BIN_W + 1)'(side_head.bin_max), 5'd0
-      });
+      record_next.channel_centroid = CENTROID_W'(
+          (CH_W + 1)'(side_head.channel_min) + (CH_W + 1)'(side_head.channel_max)) << MIDPOINT_SHIFT;
+      record_next.bin_centroid = CENTROID_W'(
+          (BIN_W + 1)'(side_head.bin_min) + (BIN_W + 1)'(side_head.bin_max)) << MIDPOINT_SHIFT;
     end else begin
       record_next.channel_centroid = CENTROID_W'(div_quotient[0]);
       record_next.bin_centroid     = CENTROID_W'(div_quotient[1]);
