@@ -8,62 +8,66 @@ module hrl_emit_checker
     parameter build_e BUILD = BUILD_F,
     parameter int unsigned OUT_W = AXIS_OUT_F_W
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          walk_emit_frame_start,
-    input logic [       HIT_COUNT_W-1:0]                 walk_emit_frame_hits,
-    input logic [  FRAME_SEGMENTS_W-1:0]                 walk_emit_frame_segments,
-    input logic                                          walk_emit_hit_valid,
-    input logic                                          walk_emit_hit_entry,
-    input logic                                          walk_emit_hit_second,
-    input logic                                          walk_emit_hit_end_first,
-    input logic                                          walk_emit_hit_second_follows,
-    input logic                                          walk_emit_hit_end_cluster,
-    input logic                                          walk_emit_frame_end,
-    input logic [             OUT_W-1:0]                 m_axis_tdata,
-    input logic                                          m_axis_tvalid,
-    input logic                                          m_axis_tready,
-    input logic                                          m_axis_tlast,
-    input logic                                          emit_ctl_frame_done,
-    input logic [       HIT_COUNT_W-1:0]                 emit_ctl_frame_hits,
-    input logic [  FRAME_SEGMENTS_W-1:0]                 emit_ctl_frame_segments,
-    input logic                                          emit_ctl_cluster_sent,
-    input logic                                          stack_idstack_we,
-    input logic [ STACK_RING_ADDR_W-1:0]                 stack_idstack_addr,
-    input logic                                          read_idstack_req,
-    input logic [ STACK_RING_ADDR_W-1:0]                 read_idstack_addr,
-    input logic                                          idstack_read_grant,
-    input logic                                          stack_record_we,
-    input logic [RECORD_RING_ADDR_W-1:0]                 stack_record_addr,
-    input logic                                          read_record_req,
-    input logic [RECORD_RING_ADDR_W-1:0]                 read_record_addr,
-    input logic                                          record_read_grant,
-    input logic                                          frames_push,
-    input logic                                          frames_pop,
-    input logic                                          frames_head_valid,
-    input logic                                          frames_ram_write,
-    input logic                                          item_push,
-    input logic                                          item_pop,
-    input logic                                          item_full,
-    input logic                                          item_empty,
-    input logic                                          record_push,
-    input logic                                          record_pop,
-    input logic                                          record_full,
-    input logic                                          record_empty,
-    input logic                                          side_push,
-    input logic                                          side_pop,
-    input logic                                          side_full,
-    input logic                                          side_empty,
-    input logic                                          skid_push,
-    input logic                                          skid_pop,
-    input logic                                          skid_full,
-    input logic                                          skid_empty,
-    input logic                                          div_in_valid,
-    input logic [                   1:0][DIVIDEND_W-1:0] div_in_dividend,
-    input logic [  CLUSTER_CHARGE_W-1:0]                 div_in_divisor,
-    input logic                                          div_charge_zero,
-    input logic                                          div_out_valid,
-    input logic [                   1:0][QUOTIENT_W-1:0] div_out_quotient
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              walk_emit_frame_start,
+    input logic [           HIT_COUNT_W-1:0]                 walk_emit_frame_hits,
+    input logic [      FRAME_SEGMENTS_W-1:0]                 walk_emit_frame_segments,
+    input logic                                              walk_emit_hit_valid,
+    input logic                                              walk_emit_hit_entry,
+    input logic                                              walk_emit_hit_second,
+    input logic                                              walk_emit_hit_end_first,
+    input logic                                              walk_emit_hit_second_follows,
+    input logic                                              walk_emit_hit_end_cluster,
+    input logic                                              walk_emit_frame_end,
+    input logic [                 OUT_W-1:0]                 m_axis_tdata,
+    input logic                                              m_axis_tvalid,
+    input logic                                              m_axis_tready,
+    input logic                                              m_axis_tlast,
+    input logic                                              emit_ctl_frame_done,
+    input logic [           HIT_COUNT_W-1:0]                 emit_ctl_frame_hits,
+    input logic [      FRAME_SEGMENTS_W-1:0]                 emit_ctl_frame_segments,
+    input logic                                              emit_ctl_cluster_sent,
+    input logic                                              stack_idstack_we,
+    input logic [     STACK_RING_ADDR_W-1:0]                 stack_idstack_addr,
+    input logic                                              read_idstack_req,
+    input logic [     STACK_RING_ADDR_W-1:0]                 read_idstack_addr,
+    input logic                                              idstack_read_grant,
+    input logic                                              stack_record_we,
+    input logic [    RECORD_RING_ADDR_W-1:0]                 stack_record_addr,
+    input logic                                              read_record_req,
+    input logic [    RECORD_RING_ADDR_W-1:0]                 read_record_addr,
+    input logic                                              record_read_grant,
+    input logic                                              frames_push,
+    input logic                                              frames_pop,
+    input logic                                              frames_head_valid,
+    input logic                                              frames_ram_write,
+    input logic                                              item_push,
+    input logic                                              item_pop,
+    input logic                                              item_full,
+    input logic                                              item_empty,
+    input logic                                              record_push,
+    input logic                                              record_pop,
+    input logic                                              record_full,
+    input logic                                              record_empty,
+    input logic                                              side_push,
+    input logic                                              side_pop,
+    input logic                                              side_full,
+    input logic                                              side_empty,
+    input logic                                              skid_push,
+    input logic                                              skid_pop,
+    input logic                                              skid_full,
+    input logic                                              skid_empty,
+    input logic [    $clog2(AXIS_DEPTH)-1:0]                 skid_count,
+    input logic [$clog2(AXIS_DEPTH + 1)-1:0]                 beats_outstanding,
+    input logic                                              beat_in_flight,
+    input logic                                              out_valid,
+    input logic                                              div_in_valid,
+    input logic [                       1:0][DIVIDEND_W-1:0] div_in_dividend,
+    input logic [      CLUSTER_CHARGE_W-1:0]                 div_in_divisor,
+    input logic                                              div_charge_zero,
+    input logic                                              div_out_valid,
+    input logic [                       1:0][QUOTIENT_W-1:0] div_out_quotient
 );
 
   localparam int unsigned GAP_W = 3;
@@ -333,6 +337,11 @@ module hrl_emit_checker
   if (BUILD == BUILD_S) begin : g_no_idstack
     assert property (@(posedge clk) disable iff (!rst_n) !idstack_read && !stack_idstack_we)
     else $error("emit: id stack access in S");
+  end else begin : g_idstack_write
+    // the hit write and the header write share the ring's write port
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_stack.g_idstack.hit_write_s1 && u_stack.g_idstack.header_write_s2))
+    else $error("emit: hit and header write of the id stack in one cycle");
   end
 
   // fifos
@@ -352,6 +361,11 @@ module hrl_emit_checker
   else $error("emit: output skid overflow");
   assert property (@(posedge clk) disable iff (!rst_n) skid_pop |-> !skid_empty)
   else $error("emit: output skid underflow");
+
+  // beat credit, every issued beat not yet taken is on its way, in the skid or in the output
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(beats_outstanding) == 32'(beat_in_flight) + 32'(skid_count) + 32'(out_valid))
+  else $error("emit: beat credit %0d does not match the beats held", beats_outstanding);
 
   // divider, against exact division of the operands it was given
   logic [DIV_LATENCY-1:0]                      div_expect_valid;
@@ -516,6 +530,10 @@ bind hrl_emit hrl_emit_checker #(
     .skid_pop(u_axis.skid_pop),
     .skid_full(u_axis.skid_full),
     .skid_empty(u_axis.skid_empty),
+    .skid_count(u_axis.skid_count),
+    .beats_outstanding(u_read.outstanding),
+    .beat_in_flight(u_read.beat_valid_s1),
+    .out_valid(u_axis.out_valid),
     .div_in_valid(u_stack.finish_s3),
     .div_in_dividend(u_stack.div_dividend_s3),
     .div_in_divisor(u_stack.div_divisor_s3),
