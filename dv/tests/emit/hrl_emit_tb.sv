@@ -5,7 +5,8 @@ module hrl_emit_tb
     parameter int unsigned RANDOM_FRAMES = 40,
     parameter int unsigned BUFFERED_PAIRS = 40,
     parameter int unsigned WRAP_FRAMES = 12,
-    parameter int unsigned QUEUE_FILLS = 2
+    parameter int unsigned QUEUE_FILLS = 2,
+    parameter int unsigned RESETS = 6
 );
 
   localparam int unsigned OUT_W = (BUILD == BUILD_F) ? AXIS_OUT_F_W : AXIS_OUT_S_W;
@@ -18,6 +19,7 @@ module hrl_emit_tb
   localparam int unsigned STACK_RING_HITS = STACK_RING_DEPTH / 2;
   localparam int unsigned RING_HITS = ((BUILD == BUILD_F) && (STACK_RING_HITS < RECORD_RING_DEPTH))
       ? STACK_RING_HITS : RECORD_RING_DEPTH;
+  localparam int unsigned RING_FRAMES = RING_HITS / MAX_HITS;
   // longer than the order checker's response bound at full size, so that a stuck emitter fails
   // that assertion before the run stops
   localparam int unsigned QUIET_LIMIT = 400000;
@@ -138,6 +140,7 @@ module hrl_emit_tb
   frame_desc_t in_emission             [$];
   int unsigned payload_next = 0;
   int unsigned reserved_hits = 0;
+  int unsigned most_reserved = 0;
   int unsigned most_in_emission = 0;
   int          expected_clusters = 0;
   int          expected_collisions = 0;
@@ -457,6 +460,7 @@ module hrl_emit_tb
         @(negedge clk);
       end
       reserved_hits += int'(descriptor.hits);
+      if (reserved_hits > most_reserved) most_reserved = reserved_hits;
       in_emission.push_back(descriptor);
       if (in_emission.size() > most_in_emission) most_in_emission = in_emission.size();
 
@@ -491,6 +495,25 @@ module hrl_emit_tb
       @(negedge clk);
       cycles++;
     end
+  endtask
+
+  // A reset cuts off every frame in emission. What left before it stays counted, and the frames
+  // walked after it must leave whole.
+  int frames_cut = 0;
+
+  task automatic reset_emission(input int hold_cycles);
+    rst_n = 1'b0;
+    @(negedge clk);
+    frames_cut += expected_done.size();
+    expected_beats.delete();
+    expected_done.delete();
+    in_emission.delete();
+    reserved_hits = 0;
+    expected_clusters = clusters_sent;
+    expected_collisions = collisions_sent;
+    repeat (hold_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
   endtask
 
   initial begin
@@ -534,6 +557,24 @@ module hrl_emit_tb
     ready_mode = READY_ALWAYS;
     drain();
 
+    // full frames of singletons behind a stalled output fill both rings exactly, and the next one
+    // waits for the first to leave
+    ready_mode = READY_NEVER;
+    for (int frame = 0; frame <= RING_FRAMES; frame++) begin
+      make_frame(k + frame, MAX_HITS, STYLE_SINGLETONS);
+    end
+    fork
+      walk_frames(k, RING_FRAMES + 1);
+      begin
+        wait (reserved_hits == RING_HITS);
+        repeat (200) @(negedge clk);
+        ready_mode = READY_MOSTLY;
+      end
+    join
+    k += RING_FRAMES + 1;
+    ready_mode = READY_ALWAYS;
+    drain();
+
     // frames of zero or one hit behind a stalled output fill the frame queue, and the next one
     // waits for the first to leave
     abort_hits_max = 0;
@@ -558,6 +599,26 @@ module hrl_emit_tb
 
     abort_hits_max = 50;
 
+    // a reset while the emitter is part way through the frames of every ring
+    for (int reset = 0; reset < RESETS; reset++) begin
+      ready_mode = READY_NEVER;
+      for (int frame = 0; frame < 4; frame++) begin
+        make_frame(k + frame, chance(20) ? 0 : range(1, RANDOM_HITS_MAX), STYLE_RANDOM);
+      end
+      walk_frames(k, 4);
+      k += 4;
+      ready_mode = (reset % 2 == 0) ? READY_MOSTLY : READY_ALWAYS;
+      repeat (range(0, 300)) @(negedge clk);
+      reset_emission(range(1, 4));
+      ready_mode = READY_MOSTLY;
+      for (int frame = 0; frame < 3; frame++) begin
+        make_frame(k + frame, chance(20) ? 0 : range(1, RANDOM_HITS_MAX), STYLE_RANDOM);
+      end
+      walk_frames(k, 3);
+      k += 3;
+      drain();
+    end
+
     // two frames walked behind a stalled output must then leave without an idle cycle
     for (int pair = 0; pair < BUFFERED_PAIRS; pair++) begin
       short_hits = (pair % 2 == 0);
@@ -575,16 +636,17 @@ module hrl_emit_tb
 
     repeat (20) @(negedge clk);
     $display(
-        "emit %s: frames %0d/%0d, beats %0d, clusters %0d/%0d, collisions %0d/%0d, idle %0d, most frames in emission %0d, records written %0d, id entries written %0d",
-        (BUILD == BUILD_F) ? "F" : "S", frames_done, k, beats_seen, clusters_sent,
+        "emit %s: frames %0d/%0d (%0d cut by reset), beats %0d, clusters %0d/%0d, collisions %0d/%0d, idle %0d, most frames in emission %0d, most hits reserved %0d, records written %0d, id entries written %0d",
+        (BUILD == BUILD_F) ? "F" : "S", frames_done, k, frames_cut, beats_seen, clusters_sent,
         expected_clusters, collisions_sent, expected_collisions, idle_cycles, most_in_emission,
-        records_written, entries_written);
-    if (frames_done != k) error("frames missing");
+        most_reserved, records_written, entries_written);
+    if (frames_done + frames_cut != k) error("frames missing");
     if (expected_beats.size() != 0) error("beats missing");
     if (clusters_sent != expected_clusters) error("cluster_sent count wrong");
     if (collisions_sent != expected_collisions) error("collision count wrong");
     if (idle_cycles != 0) error("idle output cycles with data available");
     if (most_in_emission != EMIT_FRAMES) error("frame queue never full");
+    if (most_reserved != RING_HITS) error("rings never full");
     if (records_written < 2 * RECORD_RING_DEPTH) error("record ring wrapped less than twice");
     if (BUILD == BUILD_F && entries_written < 2 * STACK_RING_DEPTH) begin
       error("id stack ring wrapped less than twice");
