@@ -468,10 +468,10 @@ Checkers
 Checker modules are bound into the top and into each unit
 (``dv/checkers``). They hold concurrent assertions on both AXI4-Stream
 handshakes, APB4, every ``hrl_ram_fifo`` (order, count, no push when full
-and no pop when empty, in ``hrl_ram_fifo_checker``), the emitter FIFOs,
-source exclusivity on every bank, the walk slot (five cycles, at most seven
-cell accesses, no bank access for a collision hit, release 5n cycles after
-take, zero gap between walks), the encoder latency, the clock gates and the
+and no pop when empty, in ``hrl_ram_fifo_checker``), the emitter FIFOs and
+beat credit, source exclusivity on every bank, the walk slot (five cycles,
+at most seven cell accesses, no bank access for a collision hit, release 5n
+cycles after take, zero gap between walks), the encoder latency, the clock gates and the
 flop enables of idle contexts, the sequencing of contexts, emission rings
 and payload segments, and the ready output cycles that a frame's hits and
 records may wait after its walk ends (Bounded response). Their cover
@@ -879,15 +879,17 @@ flow_queue_full reach from reset.
 The order checker runs the same checks in simulation in both builds. It builds the
 expected stream from the walk events, takes the expected payload words from the
 emitter's own payload reads, and compares every output beat. It is bound in every case
-of ``make test`` and in the emit unit testbench (``make unit-emit``), where the ID
-stack ring, the record ring and the frame queue wrap several times. With seed 1 both
-configurations of the unit testbench pass with no failure of the order checker: build F
-at full size sends 8,408 frames, 140,251 beats and 10,512 clusters, and build S at the
-formal size 344 frames and 715 clusters. In a run of the same seed with cover counting,
-stack_wrap_cover, record_wrap_cover and frames_full_cover were reached 1, 2 and 3 times
-in F, and record_wrap_cover, rings_full_cover and frames_full_cover 11, 2 and 4 times in
-S. rings_full_cover is not reached in F, because the unit testbench never reserves the
-whole record ring at full size.
+of ``make test`` and in the emit unit testbench (``make unit-emit``). There the ID
+stack ring, the record ring and the frame queue wrap several times, frames of MAX_HITS
+singletons behind a stalled output reserve both rings exactly while the next frame waits,
+and six resets cut the emitter off in mid-emission before further frames are walked. With
+seed 1 both configurations of the unit testbench pass with no failure of the order
+checker. Build F at full size sends 8,435 of 8,455 frames (the resets cut off the other
+20), 180,931 beats and 15,849 clusters, and build S at the formal size 387 of 391 frames
+and 894 clusters. In a run of the same seed with cover counting, stack_wrap_cover,
+record_wrap_cover, rings_full_cover and frames_full_cover were reached 2, 3, 2,048 and 3
+times in F, and record_wrap_cover, rings_full_cover and frames_full_cover 12, 34 and 4
+times in S.
 
 Bounded response
 ^^^^^^^^^^^^^^^^
@@ -952,7 +954,7 @@ and not yet left owns the item at the head of the expected stream. The assertion
 when that item has not left after RESPONSE_CYCLES cycles with tready high since its
 frame's walk ended. Cycles with tready low are not counted, so under backpressure it
 checks the bound on ready cycles only. In the emit unit testbench with seed 1, the
-longest wait seen was 21,256 of 106,526 ready cycles in F at full size and 343 of 1,690
+longest wait seen was 24,637 of 106,526 ready cycles in F at full size and 327 of 1,690
 in S at the formal size. In the F cases dense, flow_ring_wrap, rate_n1024, rate_random,
 sequence_wrap and stall_long it was 12,872 (stall_long). These figures come from a copy
 of the checker that also prints the longest wait. The testbench stops a run with no beat and no walk event after

@@ -283,7 +283,7 @@ must stay below 40,000.
   checked in simulation instead, by the order checker's response_in_time
   assertion, which catches E5, and by the walk proof, the drain checks and
   the cycle watchdog. The bound itself is argued from the design and not
-  checked by a tool. At full size it is 106,526 ready cycles, five times the
+  checked by a tool. At full size it is 106,526 ready cycles, more than four times the
   longest wait seen in the emit unit testbench, so the assertion catches an
   emitter that stops but not one that is merely slow. The second gap, windows of eight
   words that kept every other hit from starting right after a short watched
@@ -301,8 +301,8 @@ must stay below 40,000.
   from reset, and on E1 to E4 the proof fails in its
   induction step, not with a trace from reset. The same checks run in
   simulation in the bound checker hrl_emit_order_checker in every case of
-  make test and in the emit unit testbench, which passes with seed 1 and in
-  which rings_full_cover is not reached in build F.
+  make test and in the emit unit testbench, which passes with seed 1 and
+  reaches every cover point of the order checker in both builds.
 - The emit proof covers build F only. Build S has no ID stack, and its frame
   and record order is checked in simulation by the same checker.
 - The proof of the watched frame's record (emit task records, 13 minutes
