@@ -497,7 +497,7 @@ module hrl_emit_tb
     end
   endtask
 
-  // A reset cuts off every frame in emission. What left before it stays counted, and the frames
+  // A reset cuts off every frame in emission. What was sent before it stays counted, and the frames
   // walked after it must leave whole.
   int frames_cut = 0;
 
