@@ -647,6 +647,7 @@ module hrl_emit_tb
     if (idle_cycles != 0) error("idle output cycles with data available");
     if (most_in_emission != EMIT_FRAMES) error("frame queue never full");
     if (most_reserved != RING_HITS) error("rings never full");
+    if (frames_cut == 0) error("no reset met a frame in emission");
     if (records_written < 2 * RECORD_RING_DEPTH) error("record ring wrapped less than twice");
     if (BUILD == BUILD_F && entries_written < 2 * STACK_RING_DEPTH) begin
       error("id stack ring wrapped less than twice");
