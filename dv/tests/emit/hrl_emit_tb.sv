@@ -599,16 +599,20 @@ module hrl_emit_tb
 
     abort_hits_max = 50;
 
-    // a reset while the emitter is part way through the frames of every ring
+    // a reset after a random number of the beats of four walked frames
     for (int reset = 0; reset < RESETS; reset++) begin
+      int beats_before;
+      int beats_cut;
       ready_mode = READY_NEVER;
       for (int frame = 0; frame < 4; frame++) begin
         make_frame(k + frame, chance(20) ? 0 : range(1, RANDOM_HITS_MAX), STYLE_RANDOM);
       end
       walk_frames(k, 4);
       k += 4;
+      beats_before = beats_seen;
+      beats_cut = range(1, expected_beats.size() - 1);
       ready_mode = (reset % 2 == 0) ? READY_MOSTLY : READY_ALWAYS;
-      repeat (range(0, 300)) @(negedge clk);
+      while (beats_seen - beats_before < beats_cut) @(negedge clk);
       reset_emission(range(1, 4));
       ready_mode = READY_MOSTLY;
       for (int frame = 0; frame < 3; frame++) begin
