@@ -597,9 +597,8 @@ module hrl_emit_tb
       drain();
     end
 
-    abort_hits_max = 50;
-
-    // a reset after a random number of the beats of four walked frames
+    // a reset after a random number of the beats of four walked frames. Aborted frames reserve no
+    // hits here, so that the four fit the rings while the output is stalled.
     for (int reset = 0; reset < RESETS; reset++) begin
       int beats_before;
       int beats_cut;
@@ -622,6 +621,8 @@ module hrl_emit_tb
       k += 3;
       drain();
     end
+
+    abort_hits_max = 50;
 
     // two frames walked behind a stalled output must then leave without an idle cycle
     for (int pair = 0; pair < BUFFERED_PAIRS; pair++) begin
