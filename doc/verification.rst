@@ -882,11 +882,11 @@ emitter's own payload reads, and compares every output beat. It is bound in ever
 of ``make test`` and in the emit unit testbench (``make unit-emit``). There the ID
 stack ring, the record ring and the frame queue wrap several times, frames of MAX_HITS
 singletons behind a stalled output reserve both rings exactly while the next frame waits,
-and six resets cut the emitter off in mid-emission before further frames are walked. With
-seed 1 both configurations of the unit testbench pass with no failure of the order
-checker. Build F at full size sends 8,435 of 8,455 frames (the resets cut off the other
-20), 180,931 beats and 15,849 clusters, and build S at the formal size 387 of 391 frames
-and 894 clusters. In a run of the same seed with cover counting, stack_wrap_cover,
+and six resets, each after a random number of the beats of four walked frames, cut the
+emitter off in mid-emission before further frames are walked. With seed 1 both
+configurations of the unit testbench pass with no failure of the order checker. Build F at full size sends 8,440 of 8,455 frames (the resets cut off the other
+15), 180,249 beats and 15,808 clusters, and build S at the formal size 378 of 391 frames
+and 858 clusters. In a run of the same seed with cover counting, stack_wrap_cover,
 record_wrap_cover, rings_full_cover and frames_full_cover were reached 2, 3, 2,048 and 3
 times in F, and record_wrap_cover, rings_full_cover and frames_full_cover 12, 34 and 4
 times in S.
