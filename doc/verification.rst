@@ -280,6 +280,93 @@ only from T(k) + 8 to F(k) - 1 of an aborted frame with a complete hit
 before its aborting word. A ``status bits`` line gives the reads with each
 bit set.
 
+Rules and checks
+~~~~~~~~~~~~~~~~
+
+Each group of rules of the interface specification is listed with the cases
+that reach it and the comparison that fails when the rule is broken. A case
+that only exercises a rule is not counted as its check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rules (interface specification, section)
+     - cases
+     - check that fails
+   * - reset release on the second edge, no handshake while in reset (Clock
+       and reset)
+     - every case, reset_*, flow_reset_*
+     - handshake on s_axis, m_axis or APB in reset. A late release is not
+       caught, because the testbench waits for pready
+   * - INIT of 2,048 cycles, INIT_BUSY, s_axis_tready low in INIT and a word
+       taken in the first cycle after it (Clock and reset)
+     - every case, reset_init, ctl_reset_values
+     - STATUS read in the first cycle after INIT. s_axis_tready and the
+       first word are checked by the top checker only, and INIT_BUSY is not
+       compared during INIT
+   * - reset in any state, FIRST_AFTER_RESET and sequence 0 (Clock and reset)
+     - reset_*, reset_prefetch, flow_reset_*, ctl_reset_values
+     - output beats of each epoch and register reads against the model
+   * - word types, header fields, the format table and its order (Input
+       stream)
+     - formats, stream_formats, stream_zero_hits, corners
+     - frame record (FORMAT, DROPPED) and output beats against the model
+   * - overflow, abort, counting rule, DROPPED at its top (Input stream)
+     - overflow_keep, overflow_drop, stream_full_frames, stream_dropped_limit,
+       ctl_dropped_limit, double_abort, flow_abort_queued
+     - frame record and HITS_DROPPED, OVERFLOWS and ABORTS against the model
+   * - TBIN_SHIFT and OVF_POLICY sampled at the first word (Input stream,
+       Configuration sampling, and Requests that meet)
+     - regs, stream_shift, ctl_config_edge, ctl_config_drain
+     - TBIN_SHIFT field and bins of the frame record against the model. A
+       write in the cycle of the first word is never made, because an input
+       word follows an access by at least one cycle
+   * - clustering, collisions, walk order (Clustering)
+     - topologies, dense, corners, gate_edges, stream_edges,
+       stream_collisions, stream_cell_reuse
+     - output beats against the model, the label check, the walk and emit
+       unit testbenches
+   * - output formats of F and S, cluster and frame records (Output stream)
+     - record_mix, corners, stream_edges, sequence_wrap
+     - output beats bit for bit against the model
+   * - AXI4-Stream handshake, beat held until taken (Ports)
+     - every case
+     - bound checker assertions only
+   * - reset values, read-only writes, unmapped addresses, paddr bits 1:0,
+       pstrb, pprot, DRAIN_MAX cleared by any write (Registers)
+     - regs, ctl_address_map, ctl_back_to_back, ctl_reset_values
+     - stimulus reads against the model, pslverr and read data of stimulus
+       accesses
+   * - no wait states (Registers)
+     - every case
+     - none, the testbench waits for pready
+   * - reserved STATUS bits (Registers)
+     - every case
+     - bits 4, 6 and 7 of every STATUS read. Bits 31:10 are not compared
+   * - EMIT_BUSY and PAYLOAD_BUSY (Busy bits)
+     - every case
+     - every STATUS read against the port events, see above
+   * - counters, DRAIN_LAST and DRAIN_MAX under traffic, CTX_BUSY, WALK_ACTIVE
+       and SCRUB_ACTIVE (Counter and status timing)
+     - every case, ctl_drain_clear, flow_chain_small, double_abort
+     - every read against the port events, see Counters under traffic
+   * - counters of 32 bits that wrap (Registers)
+     - ctl_counter_width, sequence_wrap, stream_dropped_limit
+     - values up to 18 bits only. A wrap needs 2^32 events
+   * - drain of 5n + 1, walk of five cycles per hit (Drain)
+     - drain_topology, back_to_back_small, every case
+     - DRAIN_LAST and DRAIN_MAX against the model, walk checker assertions
+   * - sustained rates and the ideal schedule (Sustained rates)
+     - rate_*, throughput_s, throughput_f
+     - rate below 98% of the bound, see Rate measurement
+   * - buffers full, no word lost, frames in order (Frame flow and throughput,
+       Requests that meet)
+     - flow_*, stall_long, stream_stall_alternate
+     - output beats, fill-time windows, cycle watchdog
+   * - s_axis_tready independent of s_axis_tvalid (Ports)
+     - none
+     - none at the ports
+
 Counters under traffic
 ~~~~~~~~~~~~~~~~~~~~~~
 
