@@ -29,7 +29,8 @@ module hrl_tb #(
   // busy bits of STATUS against the port events of each frame, from the specification
   localparam int unsigned STATUS_EMIT_BUSY = 3;
   localparam int unsigned STATUS_PAYLOAD_BUSY = 5;
-  localparam logic [31:0] STATUS_ZERO_BITS = 32'h0000_00D0;
+  localparam logic [31:0] STATUS_ZERO_BITS = 32'hFFFF_FCD0;
+  localparam int unsigned STATUS_INIT_BUSY = 0;
   localparam longint PAYLOAD_RISE_CYCLES = 2;
   localparam longint EMIT_RISE_CYCLES = 12;
   localparam longint BUSY_HOLD_CYCLES = 1;
@@ -192,6 +193,7 @@ module hrl_tb #(
   int unsigned                 resets_fired = 0;
   bit                          cut = 0;
   bit                          apb_lock = 0;
+  bit                          init_read_due = 0;
   bit                          apb_chain_open = 0;
   int unsigned                 apb_chain_length = 0;
   longint unsigned             apb_accesses = 0;
@@ -543,6 +545,7 @@ module hrl_tb #(
   logic [APB_ADDR_W-1:0] seen_paddr;
   logic                  seen_in_beat;
   logic                  seen_in_valid;
+  logic                  seen_s_ready;
   logic                  seen_in_last;
   logic                  seen_out_beat;
   logic                  seen_out_valid;
@@ -557,6 +560,9 @@ module hrl_tb #(
   logic                  seen_release;
   logic                  previous_apb_done;
   logic                  stall_now;
+  logic                  previous_out_held;
+  logic [     OUT_W-1:0] previous_m_data;
+  logic                  previous_m_last;
 
   // Sample at the falling edge because Verilator may resume a process waiting on the rising edge
   // after the design flops have already updated.
@@ -571,6 +577,7 @@ module hrl_tb #(
     seen_paddr = paddr;
     seen_in_beat = !seen_in_reset && s_axis_tvalid && s_axis_tready;
     seen_in_valid = s_axis_tvalid;
+    seen_s_ready = s_axis_tready;
     seen_in_last = s_axis_tlast;
     seen_out_beat = !seen_in_reset && m_axis_tvalid && m_axis_tready;
     seen_out_valid = !seen_in_reset && m_axis_tvalid;
@@ -592,6 +599,7 @@ module hrl_tb #(
     // nothing has been sampled before the first rising edge
     if (cycle == 1) begin
       previous_apb_done = 1'b0;
+      previous_out_held = 1'b0;
       seen_in_beat = 1'b0;
       seen_out_beat = 1'b0;
       seen_out_valid = 1'b0;
@@ -610,6 +618,7 @@ module hrl_tb #(
       fail($sformatf("no word offered on s_axis while rst_n is low, cycle %0d", cycle));
     if (seen_in_reset && !seen_probe_window && seen_in_valid) words_in_sync_cycle++;
     if (!seen_in_reset && seen_logic_cycle == int'(INIT_LENGTH)) check_init_end_read();
+    if (cycle > 1 && !seen_in_reset) check_port_rules();
     release_edges = rst_n ? release_edges + 1 : 0;
 
     if (seen_in_beat) begin
@@ -685,6 +694,9 @@ module hrl_tb #(
       out_index++;
       if (seen_m_last) out_frames++;
     end
+    previous_out_held = seen_out_valid && !seen_m_ready;
+    previous_m_data   = seen_m_data;
+    previous_m_last   = seen_m_last;
 
     if (!seen_in_reset) track_busy_events();
     if (seen_apb_done && !seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2])
@@ -714,6 +726,34 @@ module hrl_tb #(
     if (!finished && cycle > max_cycles) fail($sformatf("cycle cap %0d reached", max_cycles));
     ->edge_counted;
   end
+
+  // APB without wait states, the error response, s_axis_tready through INIT and the output hold
+  function automatic void check_port_rules();
+    if (seen_apb_access && !seen_pready)
+      fail($sformatf("pready low in an access phase, cycle %0d out of reset", seen_logic_cycle));
+    if (seen_apb_done && seen_pslverr !== !apb_mapped(seen_paddr))
+      fail($sformatf(
+           "access %h (write %0d) in cycle %0d out of reset: pslverr %0d",
+           seen_paddr,
+           seen_pwrite,
+           seen_logic_cycle,
+           seen_pslverr
+           ));
+    if (seen_apb_done && !seen_pwrite && !apb_mapped(seen_paddr) && seen_prdata !== '0)
+      fail($sformatf("read of unmapped %h returned %h", seen_paddr, seen_prdata));
+    if (seen_logic_cycle < int'(INIT_LENGTH) && seen_s_ready !== 1'b0)
+      fail($sformatf("s_axis_tready high in cycle %0d of INIT", seen_logic_cycle));
+    if (seen_logic_cycle == int'(INIT_LENGTH) && seen_in_valid && seen_s_ready !== 1'b1)
+      fail("a word offered in the first cycle after INIT is not accepted");
+    if (previous_out_held && !(seen_out_valid && seen_m_data === previous_m_data
+                               && seen_m_last === previous_m_last))
+      fail($sformatf(
+           "m_axis beat %h last %0d not held until taken, cycle %0d out of reset",
+           previous_m_data,
+           previous_m_last,
+           seen_logic_cycle
+           ));
+  endfunction
 
   // the access phase of a STATUS read must fall on the first cycle after INIT
   function automatic void check_init_end_read();
@@ -984,6 +1024,14 @@ module hrl_tb #(
            ));
     if ((value & STATUS_ZERO_BITS) !== '0)
       fail($sformatf("STATUS %h in cycle %0d: a reserved bit is set", value, now));
+    if (value[STATUS_INIT_BUSY] !== 1'(seen_logic_cycle < int'(INIT_LENGTH)))
+      fail($sformatf(
+           "STATUS %h in cycle %0d out of reset: INIT_BUSY %b, INIT lasts %0d cycles",
+           value,
+           seen_logic_cycle,
+           value[STATUS_INIT_BUSY],
+           INIT_LENGTH
+           ));
     check_status_quiet(value, now);
   endfunction
 
@@ -1276,7 +1324,7 @@ module hrl_tb #(
     aborted = 1'b0;
     rdata   = '0;
     error   = 1'b0;
-    while (apb_lock) @(posedge clk);
+    while (apb_lock || init_read_due) @(posedge clk);
     if (resets_fired != generation) begin
       aborted = 1'b1;
       return;
@@ -1299,7 +1347,7 @@ module hrl_tb #(
     rdata   = '0;
     error   = 1'b0;
     if (!apb_chain_open) begin
-      while (apb_lock) @(posedge clk);
+      while (apb_lock || init_read_due) @(posedge clk);
       if (resets_fired != generation) begin
         aborted = 1'b1;
         return;
@@ -1508,22 +1556,30 @@ module hrl_tb #(
     apb_lock = 1'b0;
   endtask
 
-  // The bus is taken a few cycles ahead, so that no other access can delay the setup phase. The
-  // setup phase goes out on the edge that ends the last INIT cycle.
+  // The bus is reserved a few cycles ahead, so that no other access can delay the setup phase. A
+  // read in the second last INIT cycle is chained to the one whose setup phase goes out on the
+  // edge that ends the last INIT cycle.
   task automatic read_at_init_end(input int unsigned generation);
     logic [31:0] rdata;
     bit error;
     bit aborted;
     wait (resets_fired != generation || release_edges + INIT_READ_LEAD >= INIT_LENGTH);
+    init_read_due = resets_fired == generation;
     while (apb_lock && resets_fired == generation) @(posedge clk);
-    if (resets_fired != generation) return;
-    if (release_edges > INIT_LENGTH)
+    if (resets_fired != generation) begin
+      init_read_due = 1'b0;
+      return;
+    end
+    if (release_edges > INIT_LENGTH - 2)
       fail("APB busy at the end of INIT, the access cannot be placed");
     apb_lock = 1'b1;
-    wait (resets_fired != generation || release_edges == INIT_LENGTH + 1);
+    wait (resets_fired != generation || release_edges == INIT_LENGTH - 1);
     if (resets_fired == generation)
+      apb_phases(1'b0, REG_STATUS, '0, '0, generation, 1'b1, rdata, error, aborted);
+    if (resets_fired == generation && !aborted)
       apb_phases(1'b0, REG_STATUS, '0, '0, generation, 1'b0, rdata, error, aborted);
     apb_lock = 1'b0;
+    init_read_due = 1'b0;
   endtask
 
   task automatic fire_reset();
@@ -1613,7 +1669,8 @@ module hrl_tb #(
         @(edge_counted);
         countdown--;
       end while (countdown != 0 && status_run_due == 0 && status_frame_run < 0);
-      if (finished || cut || apb_lock || release_edges <= INIT_LENGTH + 1) continue;
+      if (finished || cut || apb_lock || init_read_due || release_edges <= INIT_LENGTH + 1)
+        continue;
       follow_frame = status_frame_run;
       status_frame_run = -1;
       if (follow_frame >= 0) begin
