@@ -89,9 +89,12 @@ class Beat:
 
 @dataclass(frozen=True)
 class Write:
+    """A register write. With with_beat its access phase is the cycle in which the beat before it
+    is accepted, so that beat still sees the register as it was."""
     addr: int
     data: int
     strb: int = 0xF
+    with_beat: bool = False
 
 
 @dataclass(frozen=True)
@@ -168,9 +171,11 @@ class Stimulus:
         for frame in frames:
             self.frame(frame)
 
-    def write(self, addr, data, strb=0xF):
+    def write(self, addr, data, strb=0xF, with_beat=False):
         self._check_no_reset("write")
-        self.items.append(Write(addr, data & MASK32, strb & 0xF))
+        if with_beat and not (self.items and isinstance(self.items[-1], Beat)):
+            raise ValueError("a write in the cycle of a beat must follow that beat")
+        self.items.append(Write(addr, data & MASK32, strb & 0xF, with_beat))
 
     def quiesce(self):
         self._check_no_reset("quiesce")
@@ -748,7 +753,8 @@ def format_stimulus(items):
         if isinstance(item, Beat):
             lines.append(f"D {item.data:016x} {int(item.last)}")
         elif isinstance(item, Write):
-            lines.append(f"W {item.addr:03x} {item.data:08x} {item.strb:x}")
+            suffix = " 1" if item.with_beat else ""
+            lines.append(f"W {item.addr:03x} {item.data:08x} {item.strb:x}{suffix}")
         elif isinstance(item, Quiesce):
             lines.append("Q")
         elif isinstance(item, Read):
@@ -797,7 +803,7 @@ def parse_stimulus(text):
             items.append(Beat(int(fields[1], 16), fields[2] == "1"))
         elif kind == "W":
             items.append(Write(int(fields[1], 16), int(fields[2], 16),
-                               int(fields[3], 16)))
+                               int(fields[3], 16), len(fields) > 4 and fields[4] == "1"))
         elif kind == "Q":
             items.append(Quiesce())
         elif kind == "R":

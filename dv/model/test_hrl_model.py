@@ -448,6 +448,25 @@ def test_config_sampled_at_first_word():
     assert frame_fields(decode_frame_f(beats[half:])[2])["shift"] == 1
 
 
+def test_write_in_the_cycle_of_a_word():
+    words = hit_words(1, 0x20, [1]) + hit_words(9, 0x20, [1])
+    frame = [(word, index == len(words) - 1) for index, word in enumerate(words)]
+    stim = hrl_model.Stimulus()
+    stim.beats(frame[:1])
+    stim.write(hrl_model.REG_CTRL, 1, with_beat=True)
+    stim.beats(frame[1:])
+    stim.beats(frame)
+    beats = Model(BUILD_F).run(stim.items).epochs[0]
+    half = len(beats) // 2
+    assert frame_fields(decode_frame_f(beats[:half])[2])["shift"] == 0
+    assert frame_fields(decode_frame_f(beats[half:])[2])["shift"] == 1
+    text = hrl_model.format_stimulus(stim.items)
+    assert "W 008 00000001 f 1" in text.splitlines()
+    assert hrl_model.format_stimulus(hrl_model.parse_stimulus(text)) == text
+    with pytest.raises(ValueError):
+        hrl_model.Stimulus().write(hrl_model.REG_CTRL, 1, with_beat=True)
+
+
 def test_registers():
     words = hit_words(1, 1, [1]) + hit_words(2, 1, [1]) + hit_words(9, 9, [1])
     items = [Write(hrl_model.REG_CTRL, 0xFFFF_FFFF, 0x1),

@@ -65,6 +65,7 @@ module hrl_tb #(
   typedef enum {
     ITEM_BEAT,
     ITEM_WRITE,
+    ITEM_BEAT_WRITE,
     ITEM_QUIESCE,
     ITEM_READ,
     ITEM_ERROR,
@@ -204,6 +205,7 @@ module hrl_tb #(
   bit                          frame_start_due = 1;
   longint unsigned             ctrl_writes_before_start = 0;
   longint unsigned             ctrl_writes_after_start = 0;
+  longint unsigned             write_with_word_cycles = 0;
   bit                          finished = 0;
   bit                          polling = 0;
 
@@ -342,6 +344,7 @@ module hrl_tb #(
     int line_number = 0;
     string text;
     string mode;
+    int with_word;
     stim_item_t item;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
@@ -360,6 +363,15 @@ module hrl_tb #(
           if ($sscanf(text, "W %h %h %h", item.addr, item.value, item.strb) != 3)
             fail($sformatf("stim line %0d", line_number));
           item.kind = ITEM_WRITE;
+
+          // a fourth field of 1 puts the write in the cycle of the word before it
+          if ($sscanf(
+                  text, "W %h %h %h %d", item.addr, item.value, item.strb, with_word
+              ) == 4) begin
+            if (with_word != 1 || stim.size() == 0 || stim[$].kind != ITEM_BEAT)
+              fail($sformatf("stim line %0d: no word before the write", line_number));
+            item.kind = ITEM_BEAT_WRITE;
+          end
         end
         "Q": item.kind = ITEM_QUIESCE;
         "R": begin
@@ -1486,6 +1498,54 @@ module hrl_tb #(
     if (last) in_frames++;
   endtask
 
+  // The write's setup phase goes out a cycle ahead of the word, so that its access phase is the
+  // cycle in which the word is offered. The case must leave the input ready then. The bus is left
+  // idle for a cycle first, because a setup phase driven on the edge that ends an access of the
+  // sequencer can lose its psel to the release of that access.
+  task automatic send_beat_with_write(input stim_item_t beat, input stim_item_t write,
+                                      input int unsigned generation);
+    s_axis_tvalid <= 1'b0;
+    @(posedge clk);
+    while ((apb_lock || init_read_due) && !epoch_cut(generation)) @(posedge clk);
+    if (epoch_cut(generation)) return;
+    apb_lock = 1'b1;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= write.addr;
+    pwdata  <= write.value;
+    pstrb   <= write.strb;
+    pprot   <= 3'(stimulus_random(STREAM_APB, 8));
+    @(posedge clk);
+    if (!epoch_cut(generation)) begin
+      penable       <= 1'b1;
+      s_axis_tvalid <= 1'b1;
+      s_axis_tdata  <= beat.data;
+      s_axis_tlast  <= beat.last;
+      in_frame_open = !beat.last;
+      @(posedge clk);
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock = 1'b0;
+    if (epoch_cut(generation)) begin
+      s_axis_tvalid <= 1'b0;
+      return;
+    end
+    if (!seen_apb_done || !seen_in_beat)
+      fail($sformatf(
+           "stim line %0d: write %h and word not in one cycle, write done %0d, word taken %0d",
+           write.line,
+           write.addr,
+           seen_apb_done,
+           seen_in_beat
+           ));
+    write_with_word_cycles++;
+    in_beats_epoch++;
+    if (window_left != 0) count_window_beat();
+    if (beat.last) in_frames++;
+  endtask
+
   // reset controller
   task automatic apply_reset(input int unsigned hold_cycles, input bit new_epoch);
     logic [31:0] rdata;
@@ -1891,6 +1951,7 @@ module hrl_tb #(
     generation = resets_fired;
     foreach (stim[i]) begin
       stim_line = stim[i].line;
+      if (stim[i].kind == ITEM_BEAT_WRITE) continue;
       if (!is_access(i) || epoch_cut(generation)) apb_close_chain();
       // tvalid stays high between beats, so only a different item lowers it, and the probe word of
       // a reset is left alone
@@ -1912,7 +1973,9 @@ module hrl_tb #(
         in_beats_epoch = 0;
         in_frame_open  = 0;
       end else if (!epoch_cut(generation)) begin
-        run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
+        if (i + 1 < stim.size() && stim[i+1].kind == ITEM_BEAT_WRITE)
+          send_beat_with_write(stim[i], stim[i+1], generation);
+        else run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
       end
     end
     apb_close_chain();
@@ -1932,9 +1995,9 @@ module hrl_tb #(
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
     $display(
-        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d two cycles after it",
+        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d two cycles after it, %0d writes in the cycle of a word",
         case_name, apb_accesses, apb_back_to_back, drain_clear_meets, ctrl_writes_before_start,
-        ctrl_writes_after_start);
+        ctrl_writes_after_start, write_with_word_cycles);
     $display(
         "status bits %s: %0d reads with CTX_BUSY, %0d with WALK_ACTIVE, %0d with SCRUB_ACTIVE, %0d with both contexts empty",
         case_name, status_reads_ctx, status_reads_walk, status_reads_scrub, status_reads_quiet);
