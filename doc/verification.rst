@@ -237,6 +237,17 @@ traffic shape.
    * - ctl_counter_width
      - 300 aborted one-word frames and 300 collision hits, so ABORTS and
        COLLISIONS pass 8 bits
+   * - spec_ctrl_word_cycle
+     - CTRL written in the cycle of the first word, the second, the last or a
+       random word of a frame sent to an idle engine, with the next frame
+       built for the new TBIN_SHIFT, the same for a null frame, a null first
+       word and a lone header with tlast, then behind a stalled output, and
+       OVF_POLICY written in the cycle of the first word of 1,025-hit frames
+   * - spec_init_status
+     - STATUS read back to back from the first cycle out of reset to past
+       INIT, with CTRL writes, DRAIN_MAX writes and unmapped reads among the
+       reads, after the first reset, after a FILL reset and after a reset
+       inside INIT
 
 The flow_reset cases start every epoch with a one-hit frame, so a word is
 offered from the first edge after rst_n rises and meets the first cycle after
@@ -249,8 +260,9 @@ row, so the setup phase of one transfer directly follows the access phase of
 the one before. An input word that follows an access is offered in the cycle
 after its access phase. Each case prints an ``apb`` line with the accesses,
 those back to back, the DRAIN_MAX writes whose access phase fell in a walk
-release cycle, and the CTRL writes in the cycle before the first word of a
-frame and two cycles after it.
+release cycle, the CTRL writes in the cycle before the first word of a
+frame and two cycles after it, and the writes in the cycle of a word (see
+Rules and checks).
 
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
@@ -296,16 +308,19 @@ that only exercises a rule is not counted as its check.
    * - reset release on the second edge, no handshake while in reset (Clock
        and reset)
      - every case, reset_*, flow_reset_*
-     - handshake on s_axis, m_axis or APB in reset. A late release is not
-       caught, because the testbench waits for pready
+     - a handshake on s_axis, m_axis or APB in reset, and pready low in the
+       access phase of the ID read that completes in the first cycle out of
+       reset
    * - INIT of 2,048 cycles, INIT_BUSY, s_axis_tready low in INIT and a word
-       taken in the first cycle after it (Clock and reset)
-     - every case, reset_init, ctl_reset_values
-     - STATUS read in the first cycle after INIT. s_axis_tready and the
-       first word are checked by the top checker only, and INIT_BUSY is not
-       compared during INIT
+       taken in the first cycle after it, APB during INIT (Clock and reset)
+     - every case, spec_init_status, reset_init, ctl_reset_values
+     - INIT_BUSY of every STATUS read against the cycle out of reset, with
+       reads in cycles 2,046 and 2,048 of every reset, s_axis_tready in
+       every INIT cycle, and the first word of every epoch, which is offered
+       through INIT
    * - reset in any state, FIRST_AFTER_RESET and sequence 0 (Clock and reset)
-     - reset_*, reset_prefetch, flow_reset_*, ctl_reset_values
+     - reset_*, reset_prefetch, flow_reset_*, ctl_reset_values,
+       spec_init_status
      - output beats of each epoch and register reads against the model
    * - word types, header fields, the format table and its order (Input
        stream)
@@ -315,12 +330,12 @@ that only exercises a rule is not counted as its check.
      - overflow_keep, overflow_drop, stream_full_frames, stream_dropped_limit,
        ctl_dropped_limit, double_abort, flow_abort_queued
      - frame record and HITS_DROPPED, OVERFLOWS and ABORTS against the model
-   * - TBIN_SHIFT and OVF_POLICY sampled at the first word (Input stream,
-       Configuration sampling, and Requests that meet)
-     - regs, stream_shift, ctl_config_edge, ctl_config_drain
-     - TBIN_SHIFT field and bins of the frame record against the model. A
-       write in the cycle of the first word is never made, because an input
-       word follows an access by at least one cycle
+   * - TBIN_SHIFT and OVF_POLICY sampled at the first word, writes in
+       mid-frame (Configuration sampling, Requests that meet)
+     - regs, stream_shift, ctl_config_edge, ctl_config_drain,
+       spec_ctrl_word_cycle
+     - TBIN_SHIFT, bins and flags of the frame records against the model, and
+       the write and its word in one cycle
    * - clustering, collisions, walk order (Clustering)
      - topologies, dense, corners, gate_edges, stream_edges,
        stream_collisions, stream_cell_reuse
@@ -330,19 +345,18 @@ that only exercises a rule is not counted as its check.
      - record_mix, corners, stream_edges, sequence_wrap
      - output beats bit for bit against the model
    * - AXI4-Stream handshake, beat held until taken (Ports)
-     - every case
-     - bound checker assertions only
+     - every case with output stalls
+     - data and tlast of a stalled beat in the next cycle, and the bound
+       checkers
    * - reset values, read-only writes, unmapped addresses, paddr bits 1:0,
        pstrb, pprot, DRAIN_MAX cleared by any write (Registers)
-     - regs, ctl_address_map, ctl_back_to_back, ctl_reset_values
-     - stimulus reads against the model, pslverr and read data of stimulus
-       accesses
-   * - no wait states (Registers)
+     - regs, ctl_address_map, ctl_back_to_back, ctl_reset_values,
+       spec_init_status
+     - reads against the model, and pslverr of every access and the zero
+       read data of every unmapped read
+   * - no wait states, reserved STATUS bits 4, 6, 7 and 31:10 (Registers)
      - every case
-     - none, the testbench waits for pready
-   * - reserved STATUS bits (Registers)
-     - every case
-     - bits 4, 6 and 7 of every STATUS read. Bits 31:10 are not compared
+     - pready of every access phase out of reset, every STATUS read
    * - EMIT_BUSY and PAYLOAD_BUSY (Busy bits)
      - every case
      - every STATUS read against the port events, see above
@@ -350,9 +364,6 @@ that only exercises a rule is not counted as its check.
        and SCRUB_ACTIVE (Counter and status timing)
      - every case, ctl_drain_clear, flow_chain_small, double_abort
      - every read against the port events, see Counters under traffic
-   * - counters of 32 bits that wrap (Registers)
-     - ctl_counter_width, sequence_wrap, stream_dropped_limit
-     - values up to 18 bits only. A wrap needs 2^32 events
    * - drain of 5n + 1, walk of five cycles per hit (Drain)
      - drain_topology, back_to_back_small, every case
      - DRAIN_LAST and DRAIN_MAX against the model, walk checker assertions
@@ -363,9 +374,20 @@ that only exercises a rule is not counted as its check.
        Requests that meet)
      - flow_*, stall_long, stream_stall_alternate
      - output beats, fill-time windows, cycle watchdog
+   * - counters of 32 bits that wrap (Registers)
+     - ctl_counter_width, sequence_wrap, stream_dropped_limit
+     - values of up to 18 bits only, because a wrap needs 2^32 events
    * - s_axis_tready independent of s_axis_tvalid (Ports)
      - none
      - none at the ports
+
+The write of spec_ctrl_word_cycle is a stimulus write with a fourth field of
+1 (``W 008 <data> <strb> 1``), which follows the word that it meets. Its setup
+phase goes out a cycle before that word is offered, so its access phase is
+the cycle in which the word is offered. The case offers these words only to
+an engine that can take them, and the testbench fails the case unless the
+write and the word complete in the same cycle. Each case prints the number of
+such writes on its ``apb`` line.
 
 Counters under traffic
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -495,11 +517,16 @@ reset at the start of a case included:
    * - first cycle out of reset
      - the ID read completes, then a STATUS read
      - ID value, INIT_BUSY set
+   * - INIT (cycles 0 to 2,047 out of reset)
+     - any access of the stimulus, and a STATUS read in cycle 2,046
+     - INIT_BUSY set in every STATUS read, s_axis_tready low in every cycle
    * - first cycle after INIT (cycle 2,048 out of reset)
-     - a STATUS read whose access phase falls on this cycle. The testbench
-       takes the APB 16 cycles ahead, so no other access can move it
-     - pready high, pslverr low and INIT_BUSY clear in that cycle. The case
-       fails when a reset runs past this cycle without such a read
+     - a STATUS read whose access phase falls on this cycle, chained to the
+       read in cycle 2,046. The testbench reserves the APB 16 cycles ahead,
+       so no other access can move them
+     - pready high, pslverr low and INIT_BUSY clear in that cycle, and the
+       word offered in it taken. The case fails when a reset runs past this
+       cycle without such a read
 
 A stream master may raise tvalid only from the first edge after reset
 release, so the header is withdrawn on that edge and never held after it.
