@@ -389,6 +389,20 @@ an engine that can take them, and the testbench fails the case unless the
 write and the word complete in the same cycle. Each case prints the number of
 such writes on its ``apb`` line.
 
+The port checks and the spec cases were run in both builds on every case
+except the 11 long ones (corners, random_mix, sequence_wrap,
+ctl_dropped_limit, flow_ring_wrap, flow_rings_full, flow_queue_full,
+rate_alternate, rate_n1024, rate_ramp and rate_random), 57 cases of each
+build and the throughput case of each. All passed, and the spec cases also
+passed the label check. The runs from all-zero and all-one state, the unit
+testbenches and coverage were not run with them. A throwaway copy of the
+testbench made each port check fail on smoke and reset_init in build F, with
+INIT taken one cycle longer or shorter, the pslverr of DRAIN_MAX inverted,
+the held data compared with one bit flipped, and INIT_BUSY expected to fall
+two cycles early. spec_ctrl_word_cycle fails in both builds at the first
+write that meets a first word when its expected beats come from the model
+with every such write moved before its word.
+
 Counters under traffic
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -436,7 +450,8 @@ gives the reads, those in the cycle before or of a FRAMES_IN or FRAMES_OUT
 change, those inside a fill or drain window, and the DRAIN_MAX writes inside
 a drain window with those that keep the newest drain.
 
-All 66 cases of each build passed these checks on this revision, with
+All 66 cases of each build passed these checks on the revision before the
+spec cases, with
 183,994 counter reads in F and 258,165 in S, and 164 DRAIN_MAX writes of
 ctl_drain_clear in each build matched to their probe reads (75 and 80 inside
 a drain window, 10 and 8 of them keeping the newest drain). Each check was
