@@ -739,6 +739,30 @@ module hrl_tb #(
     ->edge_counted;
   end
 
+  // s_axis_tready may not depend on s_axis_tvalid in the same cycle. The probe flips tvalid in the
+  // low half of the cycle, after the sample above, and restores it before the next rising edge.
+  always @(negedge clk) begin
+    logic valid;
+    logic ready;
+    #(CLOCK_PERIOD / 8);
+    if (rst_n && release_edges >= 2) begin
+      valid = s_axis_tvalid;
+      ready = s_axis_tready;
+      s_axis_tvalid = !valid;
+      #(CLOCK_PERIOD / 8);
+      if (s_axis_tready !== ready)
+        fail($sformatf(
+             "s_axis_tready %b with s_axis_tvalid %b, %b with %b, cycle %0d",
+             ready,
+             valid,
+             s_axis_tready,
+             !valid,
+             cycle
+             ));
+      s_axis_tvalid = valid;
+    end
+  end
+
   // APB without wait states, the error response, s_axis_tready through INIT and the output hold
   function automatic void check_port_rules();
     if (seen_apb_access && !seen_pready)
