@@ -378,8 +378,10 @@ that only exercises a rule is not counted as its check.
      - ctl_counter_width, sequence_wrap, stream_dropped_limit
      - values of up to 18 bits only, because a wrap needs 2^32 events
    * - s_axis_tready independent of s_axis_tvalid (Ports)
-     - none
-     - none at the ports
+     - every case
+     - s_axis_tready before and after s_axis_tvalid is flipped in the low
+       half of every cycle out of reset. The flip is undone before the next
+       rising edge
 
 The write of spec_ctrl_word_cycle is a stimulus write with a fourth field of
 1 (``W 008 <data> <strb> 1``), which follows the word that it meets. Its setup
@@ -389,19 +391,19 @@ an engine that can take them, and the testbench fails the case unless the
 write and the word complete in the same cycle. Each case prints the number of
 such writes on its ``apb`` line.
 
-The port checks and the spec cases were run in both builds on every case
-except the 11 long ones (corners, random_mix, sequence_wrap,
-ctl_dropped_limit, flow_ring_wrap, flow_rings_full, flow_queue_full,
-rate_alternate, rate_n1024, rate_ramp and rate_random), 57 cases of each
-build and the throughput case of each. All passed, and the spec cases also
-passed the label check. The runs from all-zero and all-one state, the unit
-testbenches and coverage were not run with them. A throwaway copy of the
-testbench made each port check fail on smoke and reset_init in build F, with
-INIT taken one cycle longer or shorter, the pslverr of DRAIN_MAX inverted,
-the held data compared with one bit flipped, and INIT_BUSY expected to fall
-two cycles early. spec_ctrl_word_cycle fails in both builds at the first
-write that meets a first word when its expected beats come from the model
-with every such write moved before its word.
+With the port checks and the spec cases, every case of both builds passed,
+69 cases of each, and so did the runs of smoke, random_mix, double_abort and
+reset_fill from all-zero and all-one state, the label check of the spec
+cases and the model self-tests. The label checks of the other cases, the unit
+testbenches, coverage and the mutants were not run with them. A throwaway
+copy of the testbench made each port check fail on smoke and reset_init in
+build F, with INIT taken one cycle longer or shorter, the pslverr of
+DRAIN_MAX inverted, the held data compared with one bit flipped and INIT_BUSY
+expected to fall two cycles early. Another copy, whose s_axis_tready port was
+ANDed with s_axis_tvalid outside hrl_top, failed the tvalid probe on smoke.
+spec_ctrl_word_cycle fails in both builds at the first write that meets a
+first word when its expected beats come from the model with every such write
+moved before its word.
 
 Counters under traffic
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -101,9 +101,11 @@ seeded per case, from random flop and RAM state, compares every output beat,
 runs the APB accesses and resets of the case, offers a word throughout every
 reset, reads STATUS in the first cycle after INIT, checks every STATUS and
 counter read under traffic against the port timing of the specification,
-and stops on a cycle watchdog. Four cases of each build run again from
-all-zero and all-one state and must give the same output beats on the same
-cycles. Checker modules with concurrent
+and stops on a cycle watchdog. At the ports it also checks that APB has no
+wait states, that s_axis_tready stays low through INIT and never follows
+s_axis_tvalid within a cycle, and that a stalled output beat is held. Four
+cases of each build run again from all-zero and all-one state and must give
+the same output beats on the same cycles. Checker modules with concurrent
 assertions are bound into every unit and the top (`dv/checkers/`). Every F
 case also passes a check with `scipy.ndimage.label` that each cluster lies in
 one component and each unbranched component leaves as one cluster. The walk
@@ -117,7 +119,7 @@ was run on.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 279 passed, 0 failed: every case of both builds with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches | all pass | `make test` |
+| top-level cases against the model, both builds | 279 passed, 0 failed: every case of both builds with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches, before the spec cases and the port checks of the testbench. With them, every case of both builds (69 each) passed, with the four runs from all-zero and all-one state and the model self-tests. The other label checks and the unit benches were not rerun | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
