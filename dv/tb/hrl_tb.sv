@@ -29,7 +29,8 @@ module hrl_tb #(
   // busy bits of STATUS against the port events of each frame, from the specification
   localparam int unsigned STATUS_EMIT_BUSY = 3;
   localparam int unsigned STATUS_PAYLOAD_BUSY = 5;
-  localparam logic [31:0] STATUS_ZERO_BITS = 32'h0000_00D0;
+  localparam logic [31:0] STATUS_ZERO_BITS = 32'hFFFF_FCD0;
+  localparam int unsigned STATUS_INIT_BUSY = 0;
   localparam longint PAYLOAD_RISE_CYCLES = 2;
   localparam longint EMIT_RISE_CYCLES = 12;
   localparam longint BUSY_HOLD_CYCLES = 1;
@@ -64,6 +65,7 @@ module hrl_tb #(
   typedef enum {
     ITEM_BEAT,
     ITEM_WRITE,
+    ITEM_BEAT_WRITE,
     ITEM_QUIESCE,
     ITEM_READ,
     ITEM_ERROR,
@@ -192,6 +194,7 @@ module hrl_tb #(
   int unsigned                 resets_fired = 0;
   bit                          cut = 0;
   bit                          apb_lock = 0;
+  bit                          init_read_due = 0;
   bit                          apb_chain_open = 0;
   int unsigned                 apb_chain_length = 0;
   longint unsigned             apb_accesses = 0;
@@ -202,6 +205,7 @@ module hrl_tb #(
   bit                          frame_start_due = 1;
   longint unsigned             ctrl_writes_before_start = 0;
   longint unsigned             ctrl_writes_after_start = 0;
+  longint unsigned             write_with_word_cycles = 0;
   bit                          finished = 0;
   bit                          polling = 0;
 
@@ -340,6 +344,7 @@ module hrl_tb #(
     int line_number = 0;
     string text;
     string mode;
+    int with_word;
     stim_item_t item;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
@@ -358,6 +363,15 @@ module hrl_tb #(
           if ($sscanf(text, "W %h %h %h", item.addr, item.value, item.strb) != 3)
             fail($sformatf("stim line %0d", line_number));
           item.kind = ITEM_WRITE;
+
+          // a fourth field of 1 puts the write in the cycle of the word before it
+          if ($sscanf(
+                  text, "W %h %h %h %d", item.addr, item.value, item.strb, with_word
+              ) == 4) begin
+            if (with_word != 1 || stim.size() == 0 || stim[$].kind != ITEM_BEAT)
+              fail($sformatf("stim line %0d: no word before the write", line_number));
+            item.kind = ITEM_BEAT_WRITE;
+          end
         end
         "Q": item.kind = ITEM_QUIESCE;
         "R": begin
@@ -543,6 +557,7 @@ module hrl_tb #(
   logic [APB_ADDR_W-1:0] seen_paddr;
   logic                  seen_in_beat;
   logic                  seen_in_valid;
+  logic                  seen_s_ready;
   logic                  seen_in_last;
   logic                  seen_out_beat;
   logic                  seen_out_valid;
@@ -557,6 +572,9 @@ module hrl_tb #(
   logic                  seen_release;
   logic                  previous_apb_done;
   logic                  stall_now;
+  logic                  previous_out_held;
+  logic [     OUT_W-1:0] previous_m_data;
+  logic                  previous_m_last;
 
   // Sample at the falling edge because Verilator may resume a process waiting on the rising edge
   // after the design flops have already updated.
@@ -571,6 +589,7 @@ module hrl_tb #(
     seen_paddr = paddr;
     seen_in_beat = !seen_in_reset && s_axis_tvalid && s_axis_tready;
     seen_in_valid = s_axis_tvalid;
+    seen_s_ready = s_axis_tready;
     seen_in_last = s_axis_tlast;
     seen_out_beat = !seen_in_reset && m_axis_tvalid && m_axis_tready;
     seen_out_valid = !seen_in_reset && m_axis_tvalid;
@@ -592,6 +611,7 @@ module hrl_tb #(
     // nothing has been sampled before the first rising edge
     if (cycle == 1) begin
       previous_apb_done = 1'b0;
+      previous_out_held = 1'b0;
       seen_in_beat = 1'b0;
       seen_out_beat = 1'b0;
       seen_out_valid = 1'b0;
@@ -610,6 +630,7 @@ module hrl_tb #(
       fail($sformatf("no word offered on s_axis while rst_n is low, cycle %0d", cycle));
     if (seen_in_reset && !seen_probe_window && seen_in_valid) words_in_sync_cycle++;
     if (!seen_in_reset && seen_logic_cycle == int'(INIT_LENGTH)) check_init_end_read();
+    if (cycle > 1 && !seen_in_reset) check_port_rules();
     release_edges = rst_n ? release_edges + 1 : 0;
 
     if (seen_in_beat) begin
@@ -685,6 +706,9 @@ module hrl_tb #(
       out_index++;
       if (seen_m_last) out_frames++;
     end
+    previous_out_held = seen_out_valid && !seen_m_ready;
+    previous_m_data   = seen_m_data;
+    previous_m_last   = seen_m_last;
 
     if (!seen_in_reset) track_busy_events();
     if (seen_apb_done && !seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2])
@@ -714,6 +738,58 @@ module hrl_tb #(
     if (!finished && cycle > max_cycles) fail($sformatf("cycle cap %0d reached", max_cycles));
     ->edge_counted;
   end
+
+  // s_axis_tready may not depend on s_axis_tvalid in the same cycle. The probe flips tvalid in the
+  // low half of the cycle, after the sample above, and restores it before the next rising edge.
+  always @(negedge clk) begin
+    logic valid;
+    logic ready;
+    #(CLOCK_PERIOD / 8);
+    if (rst_n && release_edges >= 2) begin
+      valid = s_axis_tvalid;
+      ready = s_axis_tready;
+      s_axis_tvalid = !valid;
+      #(CLOCK_PERIOD / 8);
+      if (s_axis_tready !== ready)
+        fail($sformatf(
+             "s_axis_tready %b with s_axis_tvalid %b, %b with %b, cycle %0d",
+             ready,
+             valid,
+             s_axis_tready,
+             !valid,
+             cycle
+             ));
+      s_axis_tvalid = valid;
+    end
+  end
+
+  // APB without wait states, the error response, s_axis_tready through INIT and the output hold
+  function automatic void check_port_rules();
+    if (seen_apb_access && !seen_pready)
+      fail($sformatf("pready low in an access phase, cycle %0d out of reset", seen_logic_cycle));
+    if (seen_apb_done && seen_pslverr !== !apb_mapped(seen_paddr))
+      fail($sformatf(
+           "access %h (write %0d) in cycle %0d out of reset: pslverr %0d",
+           seen_paddr,
+           seen_pwrite,
+           seen_logic_cycle,
+           seen_pslverr
+           ));
+    if (seen_apb_done && !seen_pwrite && !apb_mapped(seen_paddr) && seen_prdata !== '0)
+      fail($sformatf("read of unmapped %h returned %h", seen_paddr, seen_prdata));
+    if (seen_logic_cycle < int'(INIT_LENGTH) && seen_s_ready !== 1'b0)
+      fail($sformatf("s_axis_tready high in cycle %0d of INIT", seen_logic_cycle));
+    if (seen_logic_cycle == int'(INIT_LENGTH) && seen_in_valid && seen_s_ready !== 1'b1)
+      fail("a word offered in the first cycle after INIT is not accepted");
+    if (previous_out_held && !(seen_out_valid && seen_m_data === previous_m_data
+                               && seen_m_last === previous_m_last))
+      fail($sformatf(
+           "m_axis beat %h last %0d not held until taken, cycle %0d out of reset",
+           previous_m_data,
+           previous_m_last,
+           seen_logic_cycle
+           ));
+  endfunction
 
   // the access phase of a STATUS read must fall on the first cycle after INIT
   function automatic void check_init_end_read();
@@ -984,6 +1060,14 @@ module hrl_tb #(
            ));
     if ((value & STATUS_ZERO_BITS) !== '0)
       fail($sformatf("STATUS %h in cycle %0d: a reserved bit is set", value, now));
+    if (value[STATUS_INIT_BUSY] !== 1'(seen_logic_cycle < int'(INIT_LENGTH)))
+      fail($sformatf(
+           "STATUS %h in cycle %0d out of reset: INIT_BUSY %b, INIT lasts %0d cycles",
+           value,
+           seen_logic_cycle,
+           value[STATUS_INIT_BUSY],
+           INIT_LENGTH
+           ));
     check_status_quiet(value, now);
   endfunction
 
@@ -1276,7 +1360,7 @@ module hrl_tb #(
     aborted = 1'b0;
     rdata   = '0;
     error   = 1'b0;
-    while (apb_lock) @(posedge clk);
+    while (apb_lock || init_read_due) @(posedge clk);
     if (resets_fired != generation) begin
       aborted = 1'b1;
       return;
@@ -1299,7 +1383,7 @@ module hrl_tb #(
     rdata   = '0;
     error   = 1'b0;
     if (!apb_chain_open) begin
-      while (apb_lock) @(posedge clk);
+      while (apb_lock || init_read_due) @(posedge clk);
       if (resets_fired != generation) begin
         aborted = 1'b1;
         return;
@@ -1438,6 +1522,54 @@ module hrl_tb #(
     if (last) in_frames++;
   endtask
 
+  // The write's setup phase goes out a cycle ahead of the word, so that its access phase is the
+  // cycle in which the word is offered. The case must leave the input ready then. The bus is left
+  // idle for a cycle first, because a setup phase driven on the edge that ends an access of the
+  // sequencer can lose its psel to the release of that access.
+  task automatic send_beat_with_write(input stim_item_t beat, input stim_item_t write,
+                                      input int unsigned generation);
+    s_axis_tvalid <= 1'b0;
+    @(posedge clk);
+    while ((apb_lock || init_read_due) && !epoch_cut(generation)) @(posedge clk);
+    if (epoch_cut(generation)) return;
+    apb_lock = 1'b1;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= write.addr;
+    pwdata  <= write.value;
+    pstrb   <= write.strb;
+    pprot   <= 3'(stimulus_random(STREAM_APB, 8));
+    @(posedge clk);
+    if (!epoch_cut(generation)) begin
+      penable       <= 1'b1;
+      s_axis_tvalid <= 1'b1;
+      s_axis_tdata  <= beat.data;
+      s_axis_tlast  <= beat.last;
+      in_frame_open = !beat.last;
+      @(posedge clk);
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock = 1'b0;
+    if (epoch_cut(generation)) begin
+      s_axis_tvalid <= 1'b0;
+      return;
+    end
+    if (!seen_apb_done || !seen_in_beat)
+      fail($sformatf(
+           "stim line %0d: write %h and word not in one cycle, write done %0d, word taken %0d",
+           write.line,
+           write.addr,
+           seen_apb_done,
+           seen_in_beat
+           ));
+    write_with_word_cycles++;
+    in_beats_epoch++;
+    if (window_left != 0) count_window_beat();
+    if (beat.last) in_frames++;
+  endtask
+
   // reset controller
   task automatic apply_reset(input int unsigned hold_cycles, input bit new_epoch);
     logic [31:0] rdata;
@@ -1508,22 +1640,30 @@ module hrl_tb #(
     apb_lock = 1'b0;
   endtask
 
-  // The bus is taken a few cycles ahead, so that no other access can delay the setup phase. The
-  // setup phase goes out on the edge that ends the last INIT cycle.
+  // The bus is reserved a few cycles ahead, so that no other access can delay the setup phase. A
+  // read in the second last INIT cycle is chained to the one whose setup phase goes out on the
+  // edge that ends the last INIT cycle.
   task automatic read_at_init_end(input int unsigned generation);
     logic [31:0] rdata;
     bit error;
     bit aborted;
     wait (resets_fired != generation || release_edges + INIT_READ_LEAD >= INIT_LENGTH);
+    init_read_due = resets_fired == generation;
     while (apb_lock && resets_fired == generation) @(posedge clk);
-    if (resets_fired != generation) return;
-    if (release_edges > INIT_LENGTH)
+    if (resets_fired != generation) begin
+      init_read_due = 1'b0;
+      return;
+    end
+    if (release_edges > INIT_LENGTH - 2)
       fail("APB busy at the end of INIT, the access cannot be placed");
     apb_lock = 1'b1;
-    wait (resets_fired != generation || release_edges == INIT_LENGTH + 1);
+    wait (resets_fired != generation || release_edges == INIT_LENGTH - 1);
     if (resets_fired == generation)
+      apb_phases(1'b0, REG_STATUS, '0, '0, generation, 1'b1, rdata, error, aborted);
+    if (resets_fired == generation && !aborted)
       apb_phases(1'b0, REG_STATUS, '0, '0, generation, 1'b0, rdata, error, aborted);
     apb_lock = 1'b0;
+    init_read_due = 1'b0;
   endtask
 
   task automatic fire_reset();
@@ -1613,7 +1753,8 @@ module hrl_tb #(
         @(edge_counted);
         countdown--;
       end while (countdown != 0 && status_run_due == 0 && status_frame_run < 0);
-      if (finished || cut || apb_lock || release_edges <= INIT_LENGTH + 1) continue;
+      if (finished || cut || apb_lock || init_read_due || release_edges <= INIT_LENGTH + 1)
+        continue;
       follow_frame = status_frame_run;
       status_frame_run = -1;
       if (follow_frame >= 0) begin
@@ -1834,6 +1975,7 @@ module hrl_tb #(
     generation = resets_fired;
     foreach (stim[i]) begin
       stim_line = stim[i].line;
+      if (stim[i].kind == ITEM_BEAT_WRITE) continue;
       if (!is_access(i) || epoch_cut(generation)) apb_close_chain();
       // tvalid stays high between beats, so only a different item lowers it, and the probe word of
       // a reset is left alone
@@ -1855,7 +1997,9 @@ module hrl_tb #(
         in_beats_epoch = 0;
         in_frame_open  = 0;
       end else if (!epoch_cut(generation)) begin
-        run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
+        if (i + 1 < stim.size() && stim[i+1].kind == ITEM_BEAT_WRITE)
+          send_beat_with_write(stim[i], stim[i+1], generation);
+        else run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
       end
     end
     apb_close_chain();
@@ -1875,9 +2019,9 @@ module hrl_tb #(
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
     $display(
-        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d two cycles after it",
+        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d two cycles after it, %0d writes in the cycle of a word",
         case_name, apb_accesses, apb_back_to_back, drain_clear_meets, ctrl_writes_before_start,
-        ctrl_writes_after_start);
+        ctrl_writes_after_start, write_with_word_cycles);
     $display(
         "status bits %s: %0d reads with CTX_BUSY, %0d with WALK_ACTIVE, %0d with SCRUB_ACTIVE, %0d with both contexts empty",
         case_name, status_reads_ctx, status_reads_walk, status_reads_scrub, status_reads_quiet);
