@@ -54,7 +54,7 @@ $(POWER_ROOT)/cases/$(1)/power_%/stim.txt: $(POWER_MODEL_SOURCES)
 # the cases set their own input gap (90% or none) and never stall the output
 $(POWER_ROOT)/$(1)_%.saif: $(POWER_ROOT)/obj_$(1)/Vhrl_power $(POWER_ROOT)/cases/$(1)/power_%/stim.txt
 	timeout $(CASE_TIMEOUT) $(POWER_ROOT)/obj_$(1)/Vhrl_power +verilator+rand+reset+2 \
-	  +verilator+seed+1 +case=$(POWER_ROOT)/cases/$(1)/power_$$* +seed=1 +saif=$$@ \
+	  +verilator+seed+1 +case=$(POWER_ROOT)/cases/$(1)/power_$$* +seed=1 +saif=$$@ +no_tvalid_probe \
 	  > $(POWER_ROOT)/sim_$(1)_$$*.log 2>&1
 	@grep -q '^PASS ' $(POWER_ROOT)/sim_$(1)_$$*.log \
 	  || { tail -5 $(POWER_ROOT)/sim_$(1)_$$*.log; rm -f $$@; exit 1; }

@@ -741,11 +741,14 @@ module hrl_tb #(
 
   // s_axis_tready may not depend on s_axis_tvalid in the same cycle. The probe flips tvalid in the
   // low half of the cycle, after the sample above, and restores it before the next rising edge.
+  // Power runs turn it off, because its pulses would count as switching activity.
+  bit tvalid_probe_off = $test$plusargs("no_tvalid_probe");
+
   always @(negedge clk) begin
     logic valid;
     logic ready;
     #(CLOCK_PERIOD / 8);
-    if (rst_n && release_edges >= 2) begin
+    if (rst_n && release_edges >= 2 && !tvalid_probe_off) begin
       valid = s_axis_tvalid;
       ready = s_axis_tready;
       s_axis_tvalid = !valid;
