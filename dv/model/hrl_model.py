@@ -78,6 +78,10 @@ STEADY_REGISTERS = {REG_ID, REG_VERSION, REG_CTRL}
 RESET_MODES = ("FILL", "EMIT", "WALK", "SCRUB", "INIT", "LAST")
 INIT_CYCLES = 2048
 
+# a traffic gap or stall that alternates: one idle cycle before every input word, output ready
+# in every second cycle
+TRAFFIC_ALTERNATE = 101
+
 
 # stimulus items
 
@@ -195,7 +199,8 @@ class Stimulus:
         self._reset_pending = False
 
     def traffic(self, gap, stall):
-        """Input gap and output stall in percent from here to the epoch end."""
+        """Input gap and output stall in percent, or TRAFFIC_ALTERNATE, from here to the epoch
+        end."""
         self.items.append(Traffic(gap, stall))
 
     def stall(self, cycles):

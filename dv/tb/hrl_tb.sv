@@ -13,6 +13,10 @@ module hrl_tb #(
   localparam int unsigned QUIESCE_CYCLES = 200;
   localparam int unsigned POLL_GAP_CYCLES = 1;
 
+  // A gap or stall of 101 percent alternates instead of drawing: one idle cycle before every input
+  // word, and m_axis_tready high in every second cycle.
+  localparam int unsigned TRAFFIC_ALTERNATE = 101;
+
   // Consecutive accesses of the stimulus go out back to back, a few at a time, so that the read at
   // the end of INIT still finds the bus within its lead.
   localparam int unsigned APB_CHAIN_MAX = 4;
@@ -698,7 +702,8 @@ module hrl_tb #(
     if (stall_left == 0 && stall_burst != 0 && !shaped && stimulus_random(STREAM_STALL, 1000) == 0)
       stall_left = stall_burst;
     if (stall_left != 0) stall_left--;
-    stall_now = chance(STREAM_STALL, stall_percent);
+    stall_now = (stall_percent == TRAFFIC_ALTERNATE) ? cycle[0] :
+        chance(STREAM_STALL, stall_percent);
     m_axis_tready <= stall_left == 0 && cycle >= stall_until && !stall_now;
 
     if (!finished && cycle - last_activity_cycle > watchdog_cycles)
@@ -1410,12 +1415,13 @@ module hrl_tb #(
 
   task automatic send_beat(input logic [63:0] data, input logic last, input bit no_gap,
                            input int unsigned generation);
-    bit gap = !no_gap && chance(STREAM_GAP, gap_percent);
+    bit alternate = gap_percent == TRAFFIC_ALTERNATE;
+    bit gap = !no_gap && (alternate || chance(STREAM_GAP, gap_percent));
     while (gap) begin
       s_axis_tvalid <= 1'b0;
       @(posedge clk);
       if (epoch_cut(generation)) return;
-      gap = chance(STREAM_GAP, gap_percent);
+      gap = !alternate && chance(STREAM_GAP, gap_percent);
     end
     // a run now and then from the first word of a frame, to catch the rise of PAYLOAD_BUSY
     if (!in_frame_open && status_random(4) == 0) begin
