@@ -535,7 +535,8 @@ class Registers:
         self.overflows = 0
         self.aborts = 0
         self.drain_last = 0
-        self.drain_max = 0
+        # one value per outcome still possible, see drain_max_write
+        self.drain_max = [0]
 
     @property
     def tbin_shift(self):
@@ -555,7 +556,23 @@ class Registers:
             value = (self.ctrl & ~lanes) | (data & lanes)
             self.ctrl = value & (CTRL_SHIFT_MASK | 1 << CTRL_POLICY_BIT)
         elif addr == REG_DRAIN_MAX:
-            self.drain_max = 0
+            self.drain_max = [0]
+
+    def drain_max_write(self, unsettled):
+        """A DRAIN_MAX write under traffic, with the drains of the frames that may still walk.
+
+        Their walks end after the write or before it, in frame order, so the register keeps the
+        drains of some last part of them. Each such part gives one possible value.
+        """
+        self.drain_max = [max(unsettled[start:], default=0)
+                          for start in range(len(unsettled) + 1)]
+
+    def drain_max_mask(self):
+        """Bits of DRAIN_MAX that every possible value agrees on."""
+        mask = MASK32
+        for value in self.drain_max[1:]:
+            mask &= ~(value ^ self.drain_max[0])
+        return mask
 
     def read(self, addr):
         addr &= ~0x3
@@ -573,7 +590,7 @@ class Registers:
             REG_OVERFLOWS: self.overflows,
             REG_ABORTS: self.aborts,
             REG_DRAIN_LAST: self.drain_last,
-            REG_DRAIN_MAX: self.drain_max,
+            REG_DRAIN_MAX: self.drain_max[0],
         }
         return values[addr] & MASK32
 
@@ -591,7 +608,7 @@ class Registers:
         self.aborts += int(result.abort)
         drain = 5 * result.accepted + 1
         self.drain_last = drain
-        self.drain_max = max(self.drain_max, drain)
+        self.drain_max = [max(value, drain) for value in self.drain_max]
         for name in ("frames_in", "frames_out", "hits_accepted",
                      "hits_dropped", "collisions", "clusters", "overflows",
                      "aborts"):
@@ -625,6 +642,8 @@ class Model:
         self.frame_config = None
         self.seen_beat = False
         self.quiet = True
+        # frames before this index have left the block, so their walks are over
+        self.settled = 0
         self.beats_in = 0
         self.frame_ends = []
         self.reset_mark = None
@@ -653,10 +672,14 @@ class Model:
         elif isinstance(item, Write):
             if is_mapped(item.addr):
                 self.registers.write(item.addr, item.data, item.strb)
+            if (item.addr & ~0x3) == REG_DRAIN_MAX and not self.quiet:
+                self.registers.drain_max_write(
+                    [5 * result.accepted + 1 for result in self.frame_results[self.settled:]])
         elif isinstance(item, Quiesce):
             if self.pending_beats:
                 raise ValueError("quiesce inside a frame")
             self.quiet = True
+            self.settled = len(self.frame_results)
         elif isinstance(item, Read):
             item.expected = self._read(item)
         elif isinstance(item, ErrorRead):
@@ -736,6 +759,8 @@ class Model:
             if not self.seen_beat:
                 # INIT may still run when nothing has passed since reset
                 item.mask &= ~STATUS_INIT_BUSY
+        if addr == REG_DRAIN_MAX:
+            item.mask &= self.registers.drain_max_mask()
         return self.registers.read(addr) & item.mask
 
     def _fixed_read(self, item):

@@ -469,6 +469,35 @@ def test_registers():
     assert reads == [0xF, 0x10F, 0x10F, 0x4852_4C46, 1, 16, 3, 2, 0, 0]
 
 
+def test_drain_max_write_under_traffic():
+    one_hit = hit_words(1, 1, [1])
+    three_hits = hit_words(1, 1, [1]) + hit_words(2, 1, [1]) + hit_words(9, 9, [1])
+
+    # the frames since the last quiesce may still walk, so only the bits their drains share
+    # with every outcome are expected: drains 16 and 6 give 0, 16 or 6
+    items = frame_beats([0]) + [hrl_model.Quiesce()]
+    items += frame_beats(three_hits) + frame_beats(one_hit)
+    read = Read(hrl_model.REG_DRAIN_MAX)
+    items += [Write(hrl_model.REG_DRAIN_MAX, 0), hrl_model.Quiesce(), read]
+    Model(BUILD_F).run(items)
+    assert read.mask == hrl_model.MASK32 & ~(16 | 6)
+    assert read.expected == 0
+
+    # a frame whose tlast follows the write counts in every outcome
+    items = frame_beats(one_hit) + [Write(hrl_model.REG_DRAIN_MAX, 0)]
+    items += frame_beats(three_hits) + [hrl_model.Quiesce()]
+    read = Read(hrl_model.REG_DRAIN_MAX)
+    Model(BUILD_F).run(items + [read])
+    assert (read.mask, read.expected) == (hrl_model.MASK32, 16)
+
+    # after a quiesce the write clears every drain
+    read = Read(hrl_model.REG_DRAIN_MAX)
+    items = frame_beats(three_hits) + [hrl_model.Quiesce(), Write(hrl_model.REG_DRAIN_MAX, 0),
+                                       read]
+    Model(BUILD_F).run(items)
+    assert (read.mask, read.expected) == (hrl_model.MASK32, 0)
+
+
 def test_status_fixed_bits_under_traffic():
     words = hit_words(3, 7, [5]) + hit_words(4, 7, [5])
     half = frame_beats(words)[:2]
