@@ -88,17 +88,23 @@ def reset_epoch(stim, rng, build, mode):
 
     # a reset inside INIT leaves a word offered for the whole of it
     if mode == "INIT":
-        stim.reset("INIT", rng.randrange(INIT_CYCLES))
+        stim.reset("INIT", rng.choice([rng.randint(0, 3), rng.randrange(INIT_CYCLES),
+                                       rng.randint(INIT_CYCLES - 8, INIT_CYCLES - 1)]))
         stim.frame(one_hit_frame(rng))
         stim.epoch()
         return
 
     # The epoch starts with a CTRL write during INIT or with a word that waits for the end of
     # INIT, with the write then inside the first frame.
-    if rng.random() < 0.5:
+    draw = rng.random()
+    if draw < 0.4:
         stim.write(REG_CTRL, policy | shift)
         stim.read(REG_CTRL)
         stim.frame(frames.random_frame(rng, rng.randint(1, 40), shift))
+    elif draw < 0.6:
+        # the first frame record after reset on a frame without hits
+        stim.frame(rng.choice([zero_hit_frame(rng), aborted_frame(rng, rng.randint(0, 30))]))
+        stim.write(REG_CTRL, policy | shift)
     else:
         beats = frames.random_frame(rng, rng.randint(1, 40)).beats()
         stim.beats(beats[:1])
@@ -180,18 +186,19 @@ def stress_abort_overflow(build):
 
 # configuration written between the words of a frame
 
-def time_hit(rng, channel, raw):
-    return InputHit(channel=channel, raw_time=raw, samples=frames.pulse(rng, rng.randint(1, 12)),
+def time_hit(rng, channel, raw, count=None):
+    count = rng.randint(1, 12) if count is None else count
+    return InputHit(channel=channel, raw_time=raw, samples=frames.pulse(rng, count),
                     fe_flags=rng.randrange(256))
 
 
-def shift_trap_frame(rng, shift):
+def shift_trap_frame(rng, shift, count):
     """Hits at the bottom of bin 0 and the top of the last bin that the shift reaches, so any
     other shift moves a bin or drops a hit."""
     top = min((NUM_BINS << shift) - 1, RAW_TIME_MAX)
     channel = rng.randrange(2, NUM_CHANNELS - 6)
     raws = [0, top, rng.randint(0, top), max(0, top - rng.randrange(1 << shift))]
-    hits = [time_hit(rng, channel + 2 * index, raw) for index, raw in enumerate(raws)]
+    hits = [time_hit(rng, channel + 2 * index, raw, count) for index, raw in enumerate(raws)]
     rng.shuffle(hits)
     return frame_of(hits)
 
@@ -209,9 +216,11 @@ def stress_config_midframe(build):
     # a CTRL write between every pair of words, whose value is the next frame's setting
     value = 0
     for _ in range(12):
-        shift = value & MAX_SHIFT
-        beats = shift_trap_frame(rng, shift).beats()
-        for cut in range(1, len(beats)):
+        count = rng.randint(1, 12)
+        words = 4 * (1 + (count + 3) // 4)
+        for cut in range(1, words):
+            shift = value & MAX_SHIFT
+            beats = shift_trap_frame(rng, shift, count).beats()
             stim.beats(beats[:cut])
             value = trap_value(rng, shift, value & POLICY_DROP)
             stim.write(REG_CTRL, value)
@@ -220,8 +229,6 @@ def stress_config_midframe(build):
             if rng.random() < 0.3:
                 stim.read(REG_STATUS, STATUS_ALWAYS_ZERO[build])
             stim.beats(beats[cut:])
-            shift = value & MAX_SHIFT
-            beats = shift_trap_frame(rng, shift).beats()
     stim.write(REG_CTRL, 0)
     check_registers(stim)
 
