@@ -8,8 +8,8 @@ import hrl_frames as frames
 from hrl_cases import POLICY_DROP, case, check_registers
 from hrl_cases_flow import (chain_frame, hit_of_words, one_hit_frame, short_frame,
                             stalled_round, zero_hit_frame)
-from hrl_frames import (MAX_HITS, NUM_BINS, NUM_CHANNELS, RAW_TIME_MAX, InputHit, frame_of,
-                        make_hit, null_frame)
+from hrl_frames import (MAX_HITS, MAX_SAMPLES, NUM_BINS, NUM_CHANNELS, RAW_TIME_MAX, InputHit,
+                        frame_of, make_hit, null_frame)
 from hrl_model import (INIT_CYCLES, REG_CTRL, REG_DRAIN_MAX, REG_ID, REG_STATUS,
                        STATUS_ALWAYS_ZERO, TRAFFIC_ALTERNATE, Stimulus, frame_output,
                        process_frame)
@@ -398,6 +398,92 @@ def stress_edge_collisions(build):
             shift = rng.randint(0, EDGE_SHIFT_MAX)
             stim.write(REG_CTRL, shift)
             stim.frame(edge_frame(rng, cells, shift))
+    stim.write(REG_CTRL, 0)
+    check_registers(stim)
+    return stim
+
+
+# everything above at once, drawn frame by frame
+
+CHAOS_TRAFFIC = ((0, 0), (TRAFFIC_ALTERNATE, TRAFFIC_ALTERNATE), (0, TRAFFIC_ALTERNATE),
+                 (TRAFFIC_ALTERNATE, 0), (10, 30), (0, 80))
+
+
+def chaos_frame(rng, shift):
+    draw = rng.random()
+    if draw < 0.3:
+        return frames.random_frame(rng, rng.choice([1, 2, rng.randint(3, 64),
+                                                    rng.randint(65, 400)]), shift)
+    if draw < 0.4:
+        return zero_hit_frame(rng)
+    if draw < 0.5:
+        return aborted_frame(rng, rng.choice([0, 1, rng.randint(2, 300)]), shift)
+    if draw < 0.55:
+        return overflow_frame(rng, rng.randint(0, 3))
+    if draw < 0.62:
+        hits = frames.make_hits(rng, frames.mixed_cells(rng, rng.randint(1, 40)), shift=shift)
+        if rng.random() < 0.5:
+            return frames.cut_inside_hit(hits, rng, shift)
+        return frames.header_with_tlast(hits, rng, shift)
+    if draw < 0.7:
+        # null words and dropped hits between good ones
+        frame = frames.Frame()
+        for cell in frames.mixed_cells(rng, rng.randint(1, 30)):
+            if rng.random() < 0.3:
+                frame.add_word(rng.getrandbits(60))
+            if rng.random() < 0.2:
+                frame.add_hit(frames.with_reserved_bit(make_hit(rng, cell, shift), 29))
+            frame.add_hit(make_hit(rng, cell, shift, count=rng.choice([1, 4, 5, 28])))
+        if rng.random() < 0.5:
+            frame.add_word(0)
+        return frame
+    if draw < 0.8:
+        cells = frames.dense_cells(rng, rng.randint(5, 200), rng.randint(3, 20),
+                                   rng.randint(3, 20))
+        return frame_of(frames.make_hits(rng, cells, shift=shift))
+    if draw < 0.9 and shift <= EDGE_SHIFT_MAX:
+        return edge_frame(rng, edge_cells(rng), shift)
+    return frame_of([make_hit(rng, cell, shift, count=MAX_SAMPLES)
+                     for cell in frames.mixed_cells(rng, rng.randint(1, 100))])
+
+
+@case
+def stress_chaos(build):
+    rng = random.Random(507)
+    stim = Stimulus()
+    value = 0
+    for index in range(90):
+        if rng.random() < 0.15:
+            stim.traffic(*rng.choice(CHAOS_TRAFFIC))
+        if rng.random() < 0.05:
+            stim.stall(rng.randint(100, 20000))
+        if rng.random() < 0.3:
+            value = rng.choice((0, POLICY_DROP)) | rng.randrange(4)
+            stim.write(REG_CTRL, value)
+        if rng.random() < 0.1:
+            stim.write(REG_DRAIN_MAX, rng.getrandbits(32), rng.randrange(16))
+
+        # some frames carry a CTRL write inside, which holds from the next frame on
+        beats = chaos_frame(rng, value & MAX_SHIFT).beats()
+        if len(beats) > 1 and rng.random() < 0.15:
+            cut = rng.randrange(1, len(beats))
+            stim.beats(beats[:cut])
+            value = rng.choice((0, POLICY_DROP)) | rng.randrange(4)
+            stim.write(REG_CTRL, value)
+            stim.beats(beats[cut:])
+        else:
+            stim.beats(beats)
+
+        if index % 30 == 29:
+            check_registers(stim)
+        elif rng.random() < 0.06:
+            mode = rng.choice(("FILL", "WALK", "EMIT", "SCRUB", "LAST"))
+            group, count = reset_trigger(rng, build, mode, value & MAX_SHIFT, value & POLICY_DROP)
+            stim.reset(mode, count)
+            stim.frames(group)
+            stim.epoch()
+            value = 0
+            stim.stall(0)
     stim.write(REG_CTRL, 0)
     check_registers(stim)
     return stim
