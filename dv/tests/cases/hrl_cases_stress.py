@@ -1,6 +1,4 @@
-"""Stress cases drawn at random: resets in every phase, aborts and overflows between frames,
-configuration writes inside frames, alternating handshakes, frames at the hit limit and
-collisions at the grid edges."""
+"""Stress cases, each drawn from a random seed of its own."""
 
 import random
 
