@@ -96,6 +96,8 @@ class Write:
     addr: int
     data: int
     strb: int = 0xF
+    # cycles from the acceptance of the word before to the access phase, when placed against it
+    lag: int | None = None
 
 
 @dataclass(frozen=True)
@@ -175,6 +177,15 @@ class Stimulus:
     def write(self, addr, data, strb=0xF):
         self._check_no_reset("write")
         self.items.append(Write(addr, data & MASK32, strb & 0xF))
+
+    def write_beside_word(self, addr, data, lag, strb=0xF):
+        """A write whose access phase is lag cycles (0 or 1) after the cycle in which the word
+        before it is taken. The word must be offered to an idle engine with the input never
+        paused, so that it is taken in the cycle it is offered."""
+        self._check_no_reset("write")
+        if not self.items or not isinstance(self.items[-1], Beat) or lag not in (0, 1):
+            raise ValueError("a write beside a word follows the word, with a lag of 0 or 1")
+        self.items.append(Write(addr, data & MASK32, strb & 0xF, lag))
 
     def quiesce(self):
         self._check_no_reset("quiesce")
@@ -777,6 +788,8 @@ def format_stimulus(items):
     for item in items:
         if isinstance(item, Beat):
             lines.append(f"D {item.data:016x} {int(item.last)}")
+        elif isinstance(item, Write) and item.lag is not None:
+            lines.append(f"K {item.addr:03x} {item.data:08x} {item.strb:x} {item.lag}")
         elif isinstance(item, Write):
             lines.append(f"W {item.addr:03x} {item.data:08x} {item.strb:x}")
         elif isinstance(item, Quiesce):
@@ -828,6 +841,9 @@ def parse_stimulus(text):
         elif kind == "W":
             items.append(Write(int(fields[1], 16), int(fields[2], 16),
                                int(fields[3], 16)))
+        elif kind == "K":
+            items.append(Write(int(fields[1], 16), int(fields[2], 16), int(fields[3], 16),
+                               int(fields[4])))
         elif kind == "Q":
             items.append(Quiesce())
         elif kind == "R":

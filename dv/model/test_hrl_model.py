@@ -660,6 +660,8 @@ def test_stimulus_lines_round_trip():
     stim.quiesce()
     stim.read(hrl_model.REG_CTRL)
     stim.error(0x100)
+    stim.beats([(0, True)])
+    stim.write_beside_word(hrl_model.REG_CTRL, 0x101, 1)
     stim.reset("FILL", 0)
     stim.beats([(0, True)])
     stim.epoch()
@@ -668,5 +670,10 @@ def test_stimulus_lines_round_trip():
     assert text.splitlines() == [
         "G 90 5", "T 2 10", "D 0000000000001234 0", "D 0000000000000000 1",
         "S 5000", "W 008 00000003 1", "Q", "R 008 00000003 ffffffff", "E 100",
+        "D 0000000000000000 1", "K 008 00000101 f 1",
         "X FILL 0", "D 0000000000000000 1", "P"]
     assert hrl_model.format_stimulus(hrl_model.parse_stimulus(text)) == text
+
+    # a write beside a word needs the word before it
+    with pytest.raises(ValueError, match="beside a word"):
+        hrl_model.Stimulus().write_beside_word(hrl_model.REG_CTRL, 1, 0)

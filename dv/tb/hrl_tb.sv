@@ -106,6 +106,8 @@ module hrl_tb #(
     logic [31:0] value;
     logic [31:0] mask;
     logic [3:0]  strb;
+    bit          beside_word;
+    int unsigned word_lag;
     trigger_e    trigger;
     int unsigned count;
     int unsigned limit;
@@ -206,6 +208,8 @@ module hrl_tb #(
   bit                          frame_start_due = 1;
   longint unsigned             ctrl_writes_before_start = 0;
   longint unsigned             ctrl_writes_after_start = 0;
+  longint unsigned             ctrl_writes_at_start = 0;
+  longint unsigned             ctrl_writes_next_to_start = 0;
   bit                          finished = 0;
   bit                          polling = 0;
 
@@ -362,6 +366,14 @@ module hrl_tb #(
           if ($sscanf(text, "W %h %h %h", item.addr, item.value, item.strb) != 3)
             fail($sformatf("stim line %0d", line_number));
           item.kind = ITEM_WRITE;
+        end
+        "K": begin
+          if ($sscanf(
+                  text, "K %h %h %h %d", item.addr, item.value, item.strb, item.word_lag
+              ) != 4 || item.word_lag > 1 || stim.size() == 0 || stim[$].kind != ITEM_BEAT)
+            fail($sformatf("stim line %0d", line_number));
+          item.kind = ITEM_WRITE;
+          item.beside_word = 1'b1;
         end
         "Q": item.kind = ITEM_QUIESCE;
         "R": begin
@@ -643,11 +655,13 @@ module hrl_tb #(
     if (seen_apb_done && seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2]) begin
       ctrl_write_cycle = cycle;
       if (!frame_start_due && cycle == frame_start_cycle + 2) ctrl_writes_after_start++;
+      if (!frame_start_due && cycle == frame_start_cycle + 1) ctrl_writes_next_to_start++;
     end
     if (seen_in_beat) begin
       if (frame_start_due) begin
         frame_start_cycle = cycle;
         if (ctrl_write_cycle + 1 == cycle) ctrl_writes_before_start++;
+        if (ctrl_write_cycle == cycle) ctrl_writes_at_start++;
       end
       frame_start_due = seen_in_last;
     end
@@ -1444,6 +1458,91 @@ module hrl_tb #(
     if (last) in_frames++;
   endtask
 
+  // A write placed against a word: its access phase falls in the cycle in which the word is
+  // offered (lag 0) or in the cycle after (lag 1). The model takes the write as coming after the
+  // word, which holds only when the word is taken in the cycle it is offered, so the case fails
+  // otherwise.
+  task automatic send_beat_with_write(input stim_item_t beat, input stim_item_t write,
+                                      input int unsigned generation);
+    int unsigned edges = 0;
+    int unsigned accept_edge = 0;
+    int unsigned write_edge = 0;
+    bit error;
+
+    // One idle cycle first, because an access that came before may have lowered psel in this
+    // same time step, and the simulator does not keep the order of the two assignments.
+    s_axis_tvalid <= 1'b0;
+    while (apb_lock) @(posedge clk);
+    if (epoch_cut(generation)) return;
+    apb_lock = 1'b1;
+    @(posedge clk);
+    if (epoch_cut(generation)) begin
+      apb_lock = 1'b0;
+      return;
+    end
+    in_frame_open = !beat.last;
+
+    // setup phase, with the word when it leads by a cycle
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= write.addr;
+    pwdata  <= write.value;
+    pstrb   <= write.strb;
+    pprot   <= 3'(stimulus_random(STREAM_APB, 8));
+    s_axis_tvalid <= write.word_lag == 1;
+    s_axis_tdata  <= beat.data;
+    s_axis_tlast  <= beat.last;
+    @(posedge clk);
+    edges++;
+    if (!epoch_cut(generation) && write.word_lag == 1 && seen_in_beat) begin
+      accept_edge = edges;
+      s_axis_tvalid <= 1'b0;
+    end
+
+    // access phase
+    penable <= 1'b1;
+    if (write.word_lag == 0) s_axis_tvalid <= 1'b1;
+    if (!epoch_cut(generation)) @(posedge clk);
+    edges++;
+    if (!epoch_cut(generation)) begin
+      if (!seen_pready) fail($sformatf("stim line %0d: no pready in the access phase", write.line));
+      write_edge = edges;
+      error = seen_pslverr;
+      if (accept_edge == 0 && seen_in_beat) begin
+        accept_edge = edges;
+        s_axis_tvalid <= 1'b0;
+      end
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    while (accept_edge == 0 && !epoch_cut(
+        generation
+    )) begin
+      @(posedge clk);
+      edges++;
+      if (seen_in_beat) accept_edge = edges;
+    end
+    apb_lock = 1'b0;
+    if (epoch_cut(generation)) begin
+      s_axis_tvalid <= 1'b0;
+      return;
+    end
+
+    if (write_edge != accept_edge + write.word_lag)
+      fail($sformatf(
+           "stim line %0d: write access phase %0d cycles after its word was taken, %0d intended",
+           write.line,
+           int'(write_edge) - int'(accept_edge),
+           write.word_lag
+           ));
+    if (error != !apb_mapped(write.addr))
+      fail($sformatf("stim line %0d: write %h pslverr %0d", write.line, write.addr, error));
+    in_beats_epoch++;
+    if (window_left != 0) count_window_beat();
+    if (beat.last) in_frames++;
+  endtask
+
   // reset controller
   task automatic apply_reset(input int unsigned hold_cycles, input bit new_epoch);
     logic [31:0] rdata;
@@ -1839,6 +1938,7 @@ module hrl_tb #(
     wait_out_of_reset();
     generation = resets_fired;
     foreach (stim[i]) begin
+      if (i > 0 && stim[i].beside_word) continue;
       stim_line = stim[i].line;
       if (!is_access(i) || epoch_cut(generation)) apb_close_chain();
       // tvalid stays high between beats, so only a different item lowers it, and the probe word of
@@ -1861,7 +1961,9 @@ module hrl_tb #(
         in_beats_epoch = 0;
         in_frame_open  = 0;
       end else if (!epoch_cut(generation)) begin
-        run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
+        if (i + 1 < stim.size() && stim[i+1].beside_word)
+          send_beat_with_write(stim[i], stim[i+1], generation);
+        else run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
       end
     end
     apb_close_chain();
@@ -1881,9 +1983,9 @@ module hrl_tb #(
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
     $display(
-        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d two cycles after it",
+        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d in its cycle, %0d one cycle after it, %0d two cycles after it",
         case_name, apb_accesses, apb_back_to_back, drain_clear_meets, ctrl_writes_before_start,
-        ctrl_writes_after_start);
+        ctrl_writes_at_start, ctrl_writes_next_to_start, ctrl_writes_after_start);
     $display(
         "status bits %s: %0d reads with CTX_BUSY, %0d with WALK_ACTIVE, %0d with SCRUB_ACTIVE, %0d with both contexts empty",
         case_name, status_reads_ctx, status_reads_walk, status_reads_scrub, status_reads_quiet);
