@@ -246,6 +246,46 @@ def stress_config_midframe(build):
     return stim
 
 
+# CTRL written in the cycle in which a frame's first word is taken, or in the cycle after
+
+@case
+def stress_config_first_word(build):
+    rng = random.Random(508)
+    stim = Stimulus()
+    stim.traffic(0, 0)
+
+    # a word offered during INIT waits for its end, so INIT must be over first
+    stim.frame(null_frame())
+
+    # Each write holds for the next frame, which is built for it, so a write taken too early
+    # moves the bins of its own frame and a lost one those of the next.
+    value = 0
+    for index in range(48):
+        shift = value & MAX_SHIFT
+        if index % 6 == 5:
+            raws = min(NUM_BINS << shift, RAW_TIME_MAX + 1)
+            frame = frame_of([time_hit(rng, rng.randrange(NUM_CHANNELS), rng.randrange(raws),
+                                       rng.randint(1, 4))
+                              for _ in range(MAX_HITS + 1 + rng.randrange(3))])
+            trap = (value & POLICY_DROP ^ POLICY_DROP) | rng.randrange(4)
+        else:
+            frame = shift_trap_frame(rng, shift, rng.randint(1, 12))
+            trap = trap_value(rng, shift, value & POLICY_DROP)
+
+        # the first word may be a null word, which takes the setting all the same
+        if index % 4 == 3:
+            frame.words[0:0] = [0] * rng.randint(1, 2)
+        beats = frame.beats()
+        stim.quiesce()
+        stim.beats(beats[:1])
+        stim.write_beside_word(REG_CTRL, trap, index % 2)
+        stim.beats(beats[1:])
+        value = trap
+    stim.write(REG_CTRL, 0)
+    check_registers(stim)
+    return stim
+
+
 # handshakes that alternate every cycle
 
 @case
