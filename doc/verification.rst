@@ -7,7 +7,11 @@ specification without reference to the RTL. For every case the model
 gives the exact output stream of each epoch and the register values read
 after each quiesce. Under traffic it gives only the STATUS bits that read
 zero at every time (4, 6 and 7, and 5 in S), and it refuses any other read
-that is not preceded by a quiesce. The directed testbench ``dv/tb/hrl_tb.sv``
+that is not preceded by a quiesce. After a DRAIN_MAX write under traffic it
+cannot tell which of the frames since the last quiesce end their walks
+before the write, so a later DRAIN_MAX read expects only the bits on which
+every possible outcome agrees. The testbench checks the whole value (see
+Counters under traffic). The directed testbench ``dv/tb/hrl_tb.sv``
 drives the case, compares every output beat and register read, and fails on
 a mismatch, a bound assertion or its cycle watchdog. Under traffic it checks
 STATUS and the counters itself, from the port events of each frame and the
@@ -23,7 +27,9 @@ The cases are defined in the modules ``dv/tests/cases/hrl_cases*.py`` and
 written out by ``dv/model/hrl_mkcases.py``. Every case runs in both builds
 from random flop and RAM state, with an input gap and an output stall
 probability drawn from a hash of its name, unless the case sets its own
-traffic shape.
+traffic shape. A gap or stall of 101 (``TRAFFIC_ALTERNATE`` of the model)
+alternates instead of drawing: every input word follows one cycle with
+s_axis_tvalid low, and m_axis_tready is high in every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +243,62 @@ traffic shape.
    * - ctl_counter_width
      - 300 aborted one-word frames and 300 collision hits, so ABORTS and
        COLLISIONS pass 8 bits
+   * - stress_reset_points
+     - 18 resets at points drawn from the case seed, three each while a
+       frame fills, while a walk runs (WALK_ACTIVE read as 1), after a drawn
+       number of output beats, while an aborted frame is scrubbed
+       (SCRUB_ACTIVE read as 1), inside INIT (in its first four cycles,
+       anywhere, or in its last eight) and a drawn number of cycles after a
+       tlast. Each epoch starts with a CTRL write during INIT, with a frame
+       without hits, or with a word that waits for the end of INIT and has
+       the CTRL write inside its frame
+   * - stress_abort_overflow
+     - 60 frames drawn from normal frames, aborts on a reserved word type or
+       a bad COUNT after 0 to 700 hits, 1,025 to 1,030 two-word hits ending
+       on a lone header or a dropped hit, a keep-policy overflow that then
+       loses step, 1,024 hits and frames without hits, with OVF_POLICY
+       written before most frames while the frame before still leaves. The
+       second half runs at full input rate with the output ready 40% of the
+       time
+   * - stress_config_midframe
+     - a CTRL write between every pair of words of frames whose raw times
+       lie at the edges of bin 0 and of the last bin of their shift, so a
+       value taken in mid-frame moves a bin or drops a hit, with DRAIN_MAX
+       writes and STATUS reads among them. Then OVF_POLICY flipped at six
+       points around the 1,025th hit under either policy
+   * - stress_config_first_word
+     - 48 frames into an idle engine, each with a CTRL write whose access
+       phase falls in the cycle in which its first word is taken (24 frames)
+       or in the cycle after (24 frames). The write holds for the next frame,
+       which is built for it, so a write taken early moves the bins of its
+       own frame and a lost one those of the next. Every sixth frame has
+       1,025 to 1,027 hits and the write flips OVF_POLICY, and every fourth
+       starts with null words
+   * - stress_alternate
+     - frames of 0 to 1,024 hits with input words one cycle apart, with
+       m_axis_tready high in every second cycle, and both, then eight
+       1,024-hit chains with one-hit frames behind a 40,000-cycle output
+       stall that fills the rings, emptied into the alternating ready
+   * - stress_frame_sizes
+     - frames of 0, 1, 1,023, 1,024 and 1,025 hits in an order in which
+       every size follows every size once, under each OVF_POLICY, the
+       second time at full rate with the output always ready. A fifth of the
+       frames have hits of two to eight words
+   * - stress_edge_collisions
+     - random tracks pressed against channel 0, channel 255, bin 0, bin 63
+       or a corner, each set of cells sent in three frames running (both
+       contexts and back) at TBIN_SHIFT 0 to 5 with raw times at both ends
+       of their bins, with second and third hits in drawn cells and hits in
+       bin 64 beside hits in bin 63
+   * - stress_chaos
+     - 90 frames drawn from the kinds above (normal, without hits, aborted,
+       overflowing, cut short, with null words and dropped hits, dense, edge
+       tracks with collisions, 28-sample hits), with CTRL written before and
+       inside frames, DRAIN_MAX written under traffic, output stalls of up to
+       20,000 cycles, the traffic shape changed among full rate, alternating
+       input, output or both, 10% gaps with 30% stalls and 80% stalls, and a
+       FILL, WALK, EMIT, SCRUB or LAST reset after about one frame in
+       seventeen
 
 The flow_reset cases start every epoch with a one-hit frame, so a word is
 offered from the first edge after rst_n rises and meets the first cycle after
@@ -247,10 +309,16 @@ which completes in the first cycle out of reset. CTRL is read back as
 Consecutive register accesses of a case go out back to back, up to four in a
 row, so the setup phase of one transfer directly follows the access phase of
 the one before. An input word that follows an access is offered in the cycle
-after its access phase. Each case prints an ``apb`` line with the accesses,
-those back to back, the DRAIN_MAX writes whose access phase fell in a walk
-release cycle, and the CTRL writes in the cycle before the first word of a
-frame and two cycles after it.
+after its access phase. A write can also be placed against the word before
+it (a ``K`` line, ``write_beside_word`` of the model's Stimulus), so that its
+access phase falls in the cycle in which that word is taken (lag 0) or in the
+cycle after (lag 1). The testbench then offers the word together with the
+write and fails the case unless the word is taken in the cycle it is
+offered, because the model takes the write as coming after the word. Each
+case prints an ``apb`` line with the accesses, those back to back, the
+DRAIN_MAX writes whose access phase fell in a walk release cycle, and the
+CTRL writes in the cycle before the first word of a frame, in its cycle, one
+cycle after it and two cycles after it.
 
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
@@ -445,6 +513,79 @@ that an output depends on a flop or RAM word that neither reset nor INIT
 sets. On this revision the four cases pass in both builds. A throwaway change
 of the testbench that held m_axis_tready low for 300 cycles in the all-one
 run only made the check fail at the first output beat.
+
+Seed sweep
+----------
+
+``make test`` runs every case with SEED 0. The cases whose stimulus or
+traffic is drawn at random were also run with other values of SEED, one
+simulation per case and build through the ``.sim`` rule of the Makefile
+(``make SEED=n``). SEED changes the testbench seed of every case and, for a
+case that does not set its own traffic shape, its input gap, output stall
+and stall bursts. The stress cases were in addition run with the seed of
+their own ``random.Random`` offset, in throwaway copies that are not kept,
+so with other frames, reset points and traffic changes. Some runs were made
+on the testbench from before the alternating traffic mode or the writes
+beside a word, which change nothing for cases that do not use them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cases
+     - draws
+     - runs, both builds
+     - result
+   * - random_mix, topologies, dense, back_to_back_small, idle_one_hit,
+       formats, overflow_keep, overflow_drop, double_abort, reset_fill,
+       reset_walk, reset_emit, reset_scrub, stream_stall_alternate,
+       ctl_back_to_back, ctl_config_drain
+     - SEED 2 to 8
+     - 224
+     - all passed
+   * - the eight stress cases
+     - SEED 0 to 6, with the label check at SEED 0
+     - 112
+     - all passed
+   * - the stress cases except stress_chaos and stress_config_first_word
+     - variants 1 to 8 (SEED 1 to 8), with the model and cases from before
+       the DRAIN_MAX change
+     - 96
+     - 93 passed, stress_config_midframe failed in variant 3 (F and S) and
+       variant 8 (S)
+   * - stress_chaos, stress_reset_points, stress_abort_overflow
+     - variants 9 to 20 (SEED 9 to 20)
+     - 72
+     - all passed
+   * - stress_config_midframe, stress_alternate, stress_frame_sizes,
+       stress_edge_collisions
+     - variants 21 to 26 (SEED 21 to 26)
+     - 48
+     - all passed
+   * - stress_chaos
+     - variants 27 to 50 (SEED 27 to 50)
+     - 48
+     - all passed
+   * - stress_config_first_word
+     - variants 1 to 8 (SEED 1 to 8)
+     - 16
+     - all passed
+
+The three failures were an error of the model. Each run wrote DRAIN_MAX
+under traffic right after the tlast of a four-hit frame and read DRAIN_MAX
+after the next quiesce. The model cleared that frame's drain with the write
+and expected 0. The block returned 0x15, the frame's drain of 5n + 1,
+because its walk ended after the write, and the interface specification
+(section Counter and status timing) keeps a drain that DRAIN_LAST shows
+after the access phase of the write. The model now expects only the bits on
+which every outcome agrees, and the failing stimulus of variant 3 passes
+with it in build F. No run showed a difference that the specification
+places in the RTL, so ``dv/tests/known_failures.txt`` is unchanged.
+
+The eight stress cases were also run at SEED 0 from all-zero and all-one
+state through the ``.init`` rule, by hand and not under ``make test``, and
+gave the same output beats on the same cycles as from random state in both
+builds. The stress cases have not been run under ``make test``, ``make
+coverage`` or ``make mutants``.
 
 Rate measurement
 ----------------
