@@ -562,12 +562,22 @@ beside a word, which change nothing for cases that do not use them.
      - 48
      - all passed
    * - stress_chaos
-     - variants 27 to 50 (SEED 27 to 50)
-     - 48
+     - variants 27 to 80 (SEED 27 to 80)
+     - 108
      - all passed
    * - stress_config_first_word
      - variants 1 to 8 (SEED 1 to 8)
      - 16
+     - all passed
+   * - smoke, gate_edges, idle_one_hit, record_mix, reset_init,
+       back_to_back_small, stream_formats, reset_fill, stream_collisions,
+       ctl_address_map, reset_walk, reset_emit, topologies, reset_scrub,
+       flow_ring_wrap_short, double_abort, drain_topology, regs, corners,
+       formats, ctl_reset_values, dense, overflow_keep, overflow_drop,
+       random_mix
+     - alternating input and output, input alone and output alone
+       (``+gap=101`` and ``+stall=101`` given to the testbench directly)
+     - 150
      - all passed
 
 The three failures were an error of the model. Each run wrote DRAIN_MAX
