@@ -579,6 +579,13 @@ beside a word, which change nothing for cases that do not use them.
        (``+gap=101`` and ``+stall=101`` given to the testbench directly)
      - 150
      - all passed
+   * - every other case that sets its own traffic, except ctl_drain_clear,
+       flow_ring_wrap, ctl_dropped_limit, rate_n1024, rate_random,
+       rate_alternate and rate_ramp
+     - every traffic line of the stimulus replaced by alternating input and
+       output, rate and throughput windows left out
+     - 64
+     - all passed
 
 The three failures were an error of the model. Each run wrote DRAIN_MAX
 under traffic right after the tlast of a four-hit frame and read DRAIN_MAX
