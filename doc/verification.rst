@@ -584,7 +584,7 @@ beside a word, which change nothing for cases that do not use them.
        rate_alternate and rate_ramp
      - every traffic line of the stimulus replaced by alternating input and
        output, rate and throughput windows left out
-     - 64
+     - 66
      - all passed
 
 The three failures were an error of the model. Each run wrote DRAIN_MAX
