@@ -565,6 +565,10 @@ beside a word, which change nothing for cases that do not use them.
      - variants 27 to 80 (SEED 27 to 80)
      - 108
      - all passed
+   * - stress_reset_points, stress_abort_overflow, stress_frame_sizes
+     - variants 27 to 50 (SEED 27 to 50)
+     - 144
+     - all passed
    * - stress_config_first_word
      - variants 1 to 8 (SEED 1 to 8)
      - 16
