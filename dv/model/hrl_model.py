@@ -78,6 +78,10 @@ STEADY_REGISTERS = {REG_ID, REG_VERSION, REG_CTRL}
 RESET_MODES = ("FILL", "EMIT", "WALK", "SCRUB", "INIT", "LAST")
 INIT_CYCLES = 2048
 
+# a traffic gap or stall that alternates: one idle cycle before every input word, output ready
+# in every second cycle
+TRAFFIC_ALTERNATE = 101
+
 
 # stimulus items
 
@@ -89,12 +93,13 @@ class Beat:
 
 @dataclass(frozen=True)
 class Write:
-    """A register write. With with_beat its access phase is the cycle in which the beat before it
-    is accepted, so that beat still sees the register as it was."""
+    """A register write. A write placed beside the word before it has a lag, the cycles from the
+    cycle in which that word is taken to its access phase, so the word still sees the register as
+    it was."""
     addr: int
     data: int
     strb: int = 0xF
-    with_beat: bool = False
+    lag: int | None = None
 
 
 @dataclass(frozen=True)
@@ -171,11 +176,18 @@ class Stimulus:
         for frame in frames:
             self.frame(frame)
 
-    def write(self, addr, data, strb=0xF, with_beat=False):
+    def write(self, addr, data, strb=0xF):
         self._check_no_reset("write")
-        if with_beat and not (self.items and isinstance(self.items[-1], Beat)):
-            raise ValueError("a write in the cycle of a beat must follow that beat")
-        self.items.append(Write(addr, data & MASK32, strb & 0xF, with_beat))
+        self.items.append(Write(addr, data & MASK32, strb & 0xF))
+
+    def write_beside_word(self, addr, data, lag, strb=0xF):
+        """A write whose access phase is lag cycles (0 or 1) after the cycle in which the word
+        before it is taken. The case must leave the input ready for that word, so that it is taken
+        in the cycle it is offered."""
+        self._check_no_reset("write")
+        if not self.items or not isinstance(self.items[-1], Beat) or lag not in (0, 1):
+            raise ValueError("a write beside a word follows the word, with a lag of 0 or 1")
+        self.items.append(Write(addr, data & MASK32, strb & 0xF, lag))
 
     def quiesce(self):
         self._check_no_reset("quiesce")
@@ -200,7 +212,8 @@ class Stimulus:
         self._reset_pending = False
 
     def traffic(self, gap, stall):
-        """Input gap and output stall in percent from here to the epoch end."""
+        """Input gap and output stall in percent, or TRAFFIC_ALTERNATE, from here to the epoch
+        end."""
         self.items.append(Traffic(gap, stall))
 
     def stall(self, cycles):
@@ -535,7 +548,8 @@ class Registers:
         self.overflows = 0
         self.aborts = 0
         self.drain_last = 0
-        self.drain_max = 0
+        # one value per outcome still possible, see drain_max_write
+        self.drain_max = [0]
 
     @property
     def tbin_shift(self):
@@ -555,7 +569,23 @@ class Registers:
             value = (self.ctrl & ~lanes) | (data & lanes)
             self.ctrl = value & (CTRL_SHIFT_MASK | 1 << CTRL_POLICY_BIT)
         elif addr == REG_DRAIN_MAX:
-            self.drain_max = 0
+            self.drain_max = [0]
+
+    def drain_max_write(self, unsettled):
+        """A DRAIN_MAX write under traffic, with the drains of the frames that may still walk.
+
+        Their walks end after the write or before it, in frame order, so the register keeps the
+        drains of some last part of them. Each such part gives one possible value.
+        """
+        self.drain_max = [max(unsettled[start:], default=0)
+                          for start in range(len(unsettled) + 1)]
+
+    def drain_max_mask(self):
+        """Bits of DRAIN_MAX that every possible value agrees on."""
+        mask = MASK32
+        for value in self.drain_max[1:]:
+            mask &= ~(value ^ self.drain_max[0])
+        return mask
 
     def read(self, addr):
         addr &= ~0x3
@@ -573,7 +603,7 @@ class Registers:
             REG_OVERFLOWS: self.overflows,
             REG_ABORTS: self.aborts,
             REG_DRAIN_LAST: self.drain_last,
-            REG_DRAIN_MAX: self.drain_max,
+            REG_DRAIN_MAX: self.drain_max[0],
         }
         return values[addr] & MASK32
 
@@ -591,7 +621,7 @@ class Registers:
         self.aborts += int(result.abort)
         drain = 5 * result.accepted + 1
         self.drain_last = drain
-        self.drain_max = max(self.drain_max, drain)
+        self.drain_max = [max(value, drain) for value in self.drain_max]
         for name in ("frames_in", "frames_out", "hits_accepted",
                      "hits_dropped", "collisions", "clusters", "overflows",
                      "aborts"):
@@ -625,6 +655,8 @@ class Model:
         self.frame_config = None
         self.seen_beat = False
         self.quiet = True
+        # frames before this index have left the block, so their walks are over
+        self.settled = 0
         self.beats_in = 0
         self.frame_ends = []
         self.reset_mark = None
@@ -653,10 +685,14 @@ class Model:
         elif isinstance(item, Write):
             if is_mapped(item.addr):
                 self.registers.write(item.addr, item.data, item.strb)
+            if (item.addr & ~0x3) == REG_DRAIN_MAX and not self.quiet:
+                self.registers.drain_max_write(
+                    [5 * result.accepted + 1 for result in self.frame_results[self.settled:]])
         elif isinstance(item, Quiesce):
             if self.pending_beats:
                 raise ValueError("quiesce inside a frame")
             self.quiet = True
+            self.settled = len(self.frame_results)
         elif isinstance(item, Read):
             item.expected = self._read(item)
         elif isinstance(item, ErrorRead):
@@ -736,6 +772,8 @@ class Model:
             if not self.seen_beat:
                 # INIT may still run when nothing has passed since reset
                 item.mask &= ~STATUS_INIT_BUSY
+        if addr == REG_DRAIN_MAX:
+            item.mask &= self.registers.drain_max_mask()
         return self.registers.read(addr) & item.mask
 
     def _fixed_read(self, item):
@@ -752,9 +790,10 @@ def format_stimulus(items):
     for item in items:
         if isinstance(item, Beat):
             lines.append(f"D {item.data:016x} {int(item.last)}")
+        elif isinstance(item, Write) and item.lag is not None:
+            lines.append(f"K {item.addr:03x} {item.data:08x} {item.strb:x} {item.lag}")
         elif isinstance(item, Write):
-            suffix = " 1" if item.with_beat else ""
-            lines.append(f"W {item.addr:03x} {item.data:08x} {item.strb:x}{suffix}")
+            lines.append(f"W {item.addr:03x} {item.data:08x} {item.strb:x}")
         elif isinstance(item, Quiesce):
             lines.append("Q")
         elif isinstance(item, Read):
@@ -803,7 +842,10 @@ def parse_stimulus(text):
             items.append(Beat(int(fields[1], 16), fields[2] == "1"))
         elif kind == "W":
             items.append(Write(int(fields[1], 16), int(fields[2], 16),
-                               int(fields[3], 16), len(fields) > 4 and fields[4] == "1"))
+                               int(fields[3], 16)))
+        elif kind == "K":
+            items.append(Write(int(fields[1], 16), int(fields[2], 16), int(fields[3], 16),
+                               int(fields[4])))
         elif kind == "Q":
             items.append(Quiesce())
         elif kind == "R":

@@ -448,23 +448,24 @@ def test_config_sampled_at_first_word():
     assert frame_fields(decode_frame_f(beats[half:])[2])["shift"] == 1
 
 
-def test_write_in_the_cycle_of_a_word():
+def test_write_beside_a_word():
     words = hit_words(1, 0x20, [1]) + hit_words(9, 0x20, [1])
     frame = [(word, index == len(words) - 1) for index, word in enumerate(words)]
-    stim = hrl_model.Stimulus()
-    stim.beats(frame[:1])
-    stim.write(hrl_model.REG_CTRL, 1, with_beat=True)
-    stim.beats(frame[1:])
-    stim.beats(frame)
-    beats = Model(BUILD_F).run(stim.items).epochs[0]
-    half = len(beats) // 2
-    assert frame_fields(decode_frame_f(beats[:half])[2])["shift"] == 0
-    assert frame_fields(decode_frame_f(beats[half:])[2])["shift"] == 1
-    text = hrl_model.format_stimulus(stim.items)
-    assert "W 008 00000001 f 1" in text.splitlines()
-    assert hrl_model.format_stimulus(hrl_model.parse_stimulus(text)) == text
+    for lag in (0, 1):
+        stim = hrl_model.Stimulus()
+        stim.beats(frame[:1])
+        stim.write_beside_word(hrl_model.REG_CTRL, 1, lag)
+        stim.beats(frame[1:])
+        stim.beats(frame)
+        beats = Model(BUILD_F).run(stim.items).epochs[0]
+        half = len(beats) // 2
+        assert frame_fields(decode_frame_f(beats[:half])[2])["shift"] == 0
+        assert frame_fields(decode_frame_f(beats[half:])[2])["shift"] == 1
+        text = hrl_model.format_stimulus(stim.items)
+        assert f"K 008 00000001 f {lag}" in text.splitlines()
+        assert hrl_model.format_stimulus(hrl_model.parse_stimulus(text)) == text
     with pytest.raises(ValueError):
-        hrl_model.Stimulus().write(hrl_model.REG_CTRL, 1, with_beat=True)
+        stim.write_beside_word(hrl_model.REG_CTRL, 1, 2)
 
 
 def test_registers():
@@ -486,6 +487,35 @@ def test_registers():
     Model(BUILD_F).run(items)
     reads = [item.expected for item in items if isinstance(item, Read)]
     assert reads == [0xF, 0x10F, 0x10F, 0x4852_4C46, 1, 16, 3, 2, 0, 0]
+
+
+def test_drain_max_write_under_traffic():
+    one_hit = hit_words(1, 1, [1])
+    three_hits = hit_words(1, 1, [1]) + hit_words(2, 1, [1]) + hit_words(9, 9, [1])
+
+    # the frames since the last quiesce may still walk, so only the bits their drains share
+    # with every outcome are expected: drains 16 and 6 give 0, 16 or 6
+    items = frame_beats([0]) + [hrl_model.Quiesce()]
+    items += frame_beats(three_hits) + frame_beats(one_hit)
+    read = Read(hrl_model.REG_DRAIN_MAX)
+    items += [Write(hrl_model.REG_DRAIN_MAX, 0), hrl_model.Quiesce(), read]
+    Model(BUILD_F).run(items)
+    assert read.mask == hrl_model.MASK32 & ~(16 | 6)
+    assert read.expected == 0
+
+    # a frame whose tlast follows the write counts in every outcome
+    items = frame_beats(one_hit) + [Write(hrl_model.REG_DRAIN_MAX, 0)]
+    items += frame_beats(three_hits) + [hrl_model.Quiesce()]
+    read = Read(hrl_model.REG_DRAIN_MAX)
+    Model(BUILD_F).run(items + [read])
+    assert (read.mask, read.expected) == (hrl_model.MASK32, 16)
+
+    # after a quiesce the write clears every drain
+    read = Read(hrl_model.REG_DRAIN_MAX)
+    items = frame_beats(three_hits) + [hrl_model.Quiesce(), Write(hrl_model.REG_DRAIN_MAX, 0),
+                                       read]
+    Model(BUILD_F).run(items)
+    assert (read.mask, read.expected) == (hrl_model.MASK32, 0)
 
 
 def test_status_fixed_bits_under_traffic():
@@ -650,6 +680,8 @@ def test_stimulus_lines_round_trip():
     stim.quiesce()
     stim.read(hrl_model.REG_CTRL)
     stim.error(0x100)
+    stim.beats([(0, True)])
+    stim.write_beside_word(hrl_model.REG_CTRL, 0x101, 1)
     stim.reset("FILL", 0)
     stim.beats([(0, True)])
     stim.epoch()
@@ -658,5 +690,10 @@ def test_stimulus_lines_round_trip():
     assert text.splitlines() == [
         "G 90 5", "T 2 10", "D 0000000000001234 0", "D 0000000000000000 1",
         "S 5000", "W 008 00000003 1", "Q", "R 008 00000003 ffffffff", "E 100",
+        "D 0000000000000000 1", "K 008 00000101 f 1",
         "X FILL 0", "D 0000000000000000 1", "P"]
     assert hrl_model.format_stimulus(hrl_model.parse_stimulus(text)) == text
+
+    # a write beside a word needs the word before it
+    with pytest.raises(ValueError, match="beside a word"):
+        hrl_model.Stimulus().write_beside_word(hrl_model.REG_CTRL, 1, 0)

@@ -13,6 +13,10 @@ module hrl_tb #(
   localparam int unsigned QUIESCE_CYCLES = 200;
   localparam int unsigned POLL_GAP_CYCLES = 1;
 
+  // A gap or stall of 101 percent alternates instead of drawing: one idle cycle before every input
+  // word, and m_axis_tready high in every second cycle.
+  localparam int unsigned TRAFFIC_ALTERNATE = 101;
+
   // Consecutive accesses of the stimulus go out back to back, a few at a time, so that the read at
   // the end of INIT still finds the bus within its lead.
   localparam int unsigned APB_CHAIN_MAX = 4;
@@ -65,7 +69,6 @@ module hrl_tb #(
   typedef enum {
     ITEM_BEAT,
     ITEM_WRITE,
-    ITEM_BEAT_WRITE,
     ITEM_QUIESCE,
     ITEM_READ,
     ITEM_ERROR,
@@ -104,6 +107,8 @@ module hrl_tb #(
     logic [31:0] value;
     logic [31:0] mask;
     logic [3:0]  strb;
+    bit          beside_word;
+    int unsigned word_lag;
     trigger_e    trigger;
     int unsigned count;
     int unsigned limit;
@@ -205,7 +210,9 @@ module hrl_tb #(
   bit                          frame_start_due = 1;
   longint unsigned             ctrl_writes_before_start = 0;
   longint unsigned             ctrl_writes_after_start = 0;
-  longint unsigned             write_with_word_cycles = 0;
+  longint unsigned             ctrl_writes_at_start = 0;
+  longint unsigned             ctrl_writes_next_to_start = 0;
+  longint unsigned             writes_beside_word = 0;
   bit                          finished = 0;
   bit                          polling = 0;
 
@@ -344,7 +351,6 @@ module hrl_tb #(
     int line_number = 0;
     string text;
     string mode;
-    int with_word;
     stim_item_t item;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
@@ -363,15 +369,14 @@ module hrl_tb #(
           if ($sscanf(text, "W %h %h %h", item.addr, item.value, item.strb) != 3)
             fail($sformatf("stim line %0d", line_number));
           item.kind = ITEM_WRITE;
-
-          // a fourth field of 1 puts the write in the cycle of the word before it
+        end
+        "K": begin
           if ($sscanf(
-                  text, "W %h %h %h %d", item.addr, item.value, item.strb, with_word
-              ) == 4) begin
-            if (with_word != 1 || stim.size() == 0 || stim[$].kind != ITEM_BEAT)
-              fail($sformatf("stim line %0d: no word before the write", line_number));
-            item.kind = ITEM_BEAT_WRITE;
-          end
+                  text, "K %h %h %h %d", item.addr, item.value, item.strb, item.word_lag
+              ) != 4 || item.word_lag > 1 || stim.size() == 0 || stim[$].kind != ITEM_BEAT)
+            fail($sformatf("stim line %0d", line_number));
+          item.kind = ITEM_WRITE;
+          item.beside_word = 1'b1;
         end
         "Q": item.kind = ITEM_QUIESCE;
         "R": begin
@@ -660,11 +665,13 @@ module hrl_tb #(
     if (seen_apb_done && seen_pwrite && seen_paddr[APB_ADDR_W-1:2] == REG_CTRL[APB_ADDR_W-1:2]) begin
       ctrl_write_cycle = cycle;
       if (!frame_start_due && cycle == frame_start_cycle + 2) ctrl_writes_after_start++;
+      if (!frame_start_due && cycle == frame_start_cycle + 1) ctrl_writes_next_to_start++;
     end
     if (seen_in_beat) begin
       if (frame_start_due) begin
         frame_start_cycle = cycle;
         if (ctrl_write_cycle + 1 == cycle) ctrl_writes_before_start++;
+        if (ctrl_write_cycle == cycle) ctrl_writes_at_start++;
       end
       frame_start_due = seen_in_last;
     end
@@ -722,7 +729,8 @@ module hrl_tb #(
     if (stall_left == 0 && stall_burst != 0 && !shaped && stimulus_random(STREAM_STALL, 1000) == 0)
       stall_left = stall_burst;
     if (stall_left != 0) stall_left--;
-    stall_now = chance(STREAM_STALL, stall_percent);
+    stall_now = (stall_percent == TRAFFIC_ALTERNATE) ? cycle[0] :
+        chance(STREAM_STALL, stall_percent);
     m_axis_tready <= stall_left == 0 && cycle >= stall_until && !stall_now;
 
     if (!finished && cycle - last_activity_cycle > watchdog_cycles)
@@ -1497,12 +1505,13 @@ module hrl_tb #(
 
   task automatic send_beat(input logic [63:0] data, input logic last, input bit no_gap,
                            input int unsigned generation);
-    bit gap = !no_gap && chance(STREAM_GAP, gap_percent);
+    bit alternate = gap_percent == TRAFFIC_ALTERNATE;
+    bit gap = !no_gap && (alternate || chance(STREAM_GAP, gap_percent));
     while (gap) begin
       s_axis_tvalid <= 1'b0;
       @(posedge clk);
       if (epoch_cut(generation)) return;
-      gap = chance(STREAM_GAP, gap_percent);
+      gap = !alternate && chance(STREAM_GAP, gap_percent);
     end
     // a run now and then from the first word of a frame, to catch the rise of PAYLOAD_BUSY
     if (!in_frame_open && status_random(4) == 0) begin
@@ -1525,17 +1534,30 @@ module hrl_tb #(
     if (last) in_frames++;
   endtask
 
-  // The write's setup phase goes out a cycle ahead of the word, so that its access phase is the
-  // cycle in which the word is offered. The case must leave the input ready then. The bus is left
-  // idle for a cycle first, because a setup phase driven on the edge that ends an access of the
-  // sequencer can lose its psel to the release of that access.
+  // A write placed against a word: its access phase falls in the cycle in which the word is
+  // offered (lag 0) or in the cycle after (lag 1). The model takes the write as coming after the
+  // word, which holds only when the word is taken in the cycle it is offered, so the case fails
+  // otherwise.
   task automatic send_beat_with_write(input stim_item_t beat, input stim_item_t write,
                                       input int unsigned generation);
+    int unsigned edges = 0;
+    int unsigned accept_edge = 0;
+    int unsigned write_edge = 0;
+
+    // One idle cycle first, because an access that came before may have lowered psel in this
+    // same time step, and the simulator does not keep the order of the two assignments.
     s_axis_tvalid <= 1'b0;
-    @(posedge clk);
     while ((apb_lock || init_read_due) && !epoch_cut(generation)) @(posedge clk);
     if (epoch_cut(generation)) return;
     apb_lock = 1'b1;
+    @(posedge clk);
+    if (epoch_cut(generation)) begin
+      apb_lock = 1'b0;
+      return;
+    end
+    in_frame_open = !beat.last;
+
+    // setup phase, with the word when it leads by a cycle
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= 1'b1;
@@ -1543,31 +1565,51 @@ module hrl_tb #(
     pwdata  <= write.value;
     pstrb   <= write.strb;
     pprot   <= 3'(stimulus_random(STREAM_APB, 8));
+    s_axis_tvalid <= write.word_lag == 1;
+    s_axis_tdata  <= beat.data;
+    s_axis_tlast  <= beat.last;
     @(posedge clk);
+    edges++;
+    if (!epoch_cut(generation) && write.word_lag == 1 && seen_in_beat) begin
+      accept_edge = edges;
+      s_axis_tvalid <= 1'b0;
+    end
+
+    // access phase
+    penable <= 1'b1;
+    if (write.word_lag == 0) s_axis_tvalid <= 1'b1;
+    if (!epoch_cut(generation)) @(posedge clk);
+    edges++;
     if (!epoch_cut(generation)) begin
-      penable       <= 1'b1;
-      s_axis_tvalid <= 1'b1;
-      s_axis_tdata  <= beat.data;
-      s_axis_tlast  <= beat.last;
-      in_frame_open = !beat.last;
-      @(posedge clk);
+      write_edge = edges;
+      if (accept_edge == 0 && seen_in_beat) begin
+        accept_edge = edges;
+        s_axis_tvalid <= 1'b0;
+      end
     end
     psel    <= 1'b0;
     penable <= 1'b0;
+    while (accept_edge == 0 && !epoch_cut(
+        generation
+    )) begin
+      @(posedge clk);
+      edges++;
+      if (seen_in_beat) accept_edge = edges;
+    end
     apb_lock = 1'b0;
     if (epoch_cut(generation)) begin
       s_axis_tvalid <= 1'b0;
       return;
     end
-    if (!seen_apb_done || !seen_in_beat)
+
+    if (write_edge != accept_edge + write.word_lag)
       fail($sformatf(
-           "stim line %0d: write %h and word not in one cycle, write done %0d, word taken %0d",
+           "stim line %0d: write access phase %0d cycles after its word was taken, %0d intended",
            write.line,
-           write.addr,
-           seen_apb_done,
-           seen_in_beat
+           int'(write_edge) - int'(accept_edge),
+           write.word_lag
            ));
-    write_with_word_cycles++;
+    writes_beside_word++;
     in_beats_epoch++;
     if (window_left != 0) count_window_beat();
     if (beat.last) in_frames++;
@@ -1977,8 +2019,8 @@ module hrl_tb #(
     wait_out_of_reset();
     generation = resets_fired;
     foreach (stim[i]) begin
+      if (i > 0 && stim[i].beside_word) continue;
       stim_line = stim[i].line;
-      if (stim[i].kind == ITEM_BEAT_WRITE) continue;
       if (!is_access(i) || epoch_cut(generation)) apb_close_chain();
       // tvalid stays high between beats, so only a different item lowers it, and the probe word of
       // a reset is left alone
@@ -2000,7 +2042,7 @@ module hrl_tb #(
         in_beats_epoch = 0;
         in_frame_open  = 0;
       end else if (!epoch_cut(generation)) begin
-        if (i + 1 < stim.size() && stim[i+1].kind == ITEM_BEAT_WRITE)
+        if (i + 1 < stim.size() && stim[i+1].beside_word)
           send_beat_with_write(stim[i], stim[i+1], generation);
         else run_item(stim[i], generation, is_access(i + 1), is_beat(i + 1));
       end
@@ -2022,9 +2064,10 @@ module hrl_tb #(
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
     $display(
-        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d two cycles after it, %0d writes in the cycle of a word",
+        "apb %s: %0d accesses, %0d back to back, %0d DRAIN_MAX writes in a walk release cycle, %0d CTRL writes in the cycle before the first word of a frame, %0d in its cycle, %0d one cycle after it, %0d two cycles after it, %0d writes beside a word",
         case_name, apb_accesses, apb_back_to_back, drain_clear_meets, ctrl_writes_before_start,
-        ctrl_writes_after_start, write_with_word_cycles);
+        ctrl_writes_at_start, ctrl_writes_next_to_start, ctrl_writes_after_start,
+        writes_beside_word);
     $display(
         "status bits %s: %0d reads with CTX_BUSY, %0d with WALK_ACTIVE, %0d with SCRUB_ACTIVE, %0d with both contexts empty",
         case_name, status_reads_ctx, status_reads_walk, status_reads_scrub, status_reads_quiet);

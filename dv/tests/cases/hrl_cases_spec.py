@@ -27,7 +27,7 @@ def send_with_write(stim, frame, position, value):
     """The frame with a CTRL write whose access phase is the cycle of the word at position."""
     beats = frame.beats()
     stim.beats(beats[:position + 1])
-    stim.write(REG_CTRL, value, with_beat=True)
+    stim.write_beside_word(REG_CTRL, value, 0)
     stim.beats(beats[position + 1:])
 
 
