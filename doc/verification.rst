@@ -457,19 +457,38 @@ that only exercises a rule is not counted as its check.
        half of every cycle out of reset. The flip is undone before the next
        rising edge
 
-With the port checks and the spec cases, every case of both builds passed,
-69 cases of each, and so did the runs of smoke, random_mix, double_abort and
-reset_fill from all-zero and all-one state, the label check of the spec
-cases and the model self-tests. The label checks of the other cases, the unit
-testbenches, coverage and the mutants were not run with them. A throwaway
-copy of the testbench made each port check fail on smoke and reset_init in
-build F, with INIT taken one cycle longer or shorter, the pslverr of
-DRAIN_MAX inverted, the held data compared with one bit flipped and INIT_BUSY
-expected to fall two cycles early. Another copy, whose s_axis_tready port was
-ANDed with s_axis_tvalid outside hrl_top, failed the tvalid probe on smoke.
-spec_ctrl_word_cycle fails in both builds at the first write that meets a
-first word when its expected beats come from the model with every such write
-moved before its word.
+On the revision before the stress cases, with the port checks and the spec
+cases, every case of both builds passed, 69 cases of each, and so did the
+runs of smoke, random_mix, double_abort and reset_fill from all-zero and
+all-one state, the label check of the spec cases and the model self-tests.
+The label checks of the other cases, the unit testbenches, coverage and the
+mutants were not run with them. A throwaway copy of the testbench made each
+port check fail on smoke and reset_init in build F, with INIT taken one cycle
+longer or shorter, the pslverr of DRAIN_MAX inverted, the held data compared
+with one bit flipped and INIT_BUSY expected to fall two cycles early. Another
+copy, whose s_axis_tready port was ANDed with s_axis_tvalid outside hrl_top,
+failed the tvalid probe on smoke.
+
+After the stress cases were merged and spec_ctrl_word_cycle was moved to
+``K`` lines, the model self-tests passed, and smoke, random_mix, reset_fill,
+double_abort, ctl_drain_clear with its probe run, the two spec cases and the
+eight stress cases passed in both builds at SEED 0, each with its label
+check. The runs of smoke, random_mix, double_abort, reset_fill and the eight
+stress cases from all-zero and all-one state gave the same output beats on
+the same cycles as the random run in both builds. The other cases, the unit
+testbenches, coverage and the mutants were not run on this revision. The
+``apb`` lines count 38 writes beside a word in spec_ctrl_word_cycle and 48 in
+stress_config_first_word, 24 in the cycle of a first word and 24 in the cycle
+after it.
+
+Two throwaway copies showed that a write placed a cycle early is caught. With
+a model that applied every write beside a word before its word, and the same
+writes and words in the stimulus, spec_ctrl_word_cycle and
+stress_config_first_word failed in both builds on an output beat that
+differed from the model. With a testbench that offered the word in the access
+phase of a lag 1 write, stress_config_first_word failed in build F at its
+first such write, whose access phase then fell in the cycle in which the word
+was taken.
 
 Counters under traffic
 ~~~~~~~~~~~~~~~~~~~~~~

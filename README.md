@@ -97,19 +97,20 @@ for each case of `dv/tests/cases/hrl_cases*.py`. It also computes each rate
 case's bound from the ideal schedule of the specification
 (`dv/model/hrl_rate.py`). The testbench (`dv/tb/hrl_tb.sv`) drives the case
 with random input gaps and output backpressure from generators of its own,
-seeded per case, from random flop and RAM state, compares every output beat,
-runs the APB accesses and resets of the case, offers a word throughout every
-reset, reads STATUS in the first cycle after INIT, checks every STATUS and
-counter read under traffic against the port timing of the specification,
-and stops on a cycle watchdog. At the ports it also checks that APB has no
-wait states, that s_axis_tready stays low through INIT and never follows
-s_axis_tvalid within a cycle, and that a stalled output beat is held. Four
-cases of each build run again from all-zero and all-one state and must give
-the same output beats on the same cycles. Checker modules with concurrent
-assertions are bound into every unit and the top (`dv/checkers/`). Every F
-case also passes a check with `scipy.ndimage.label` that each cluster lies in
-one component and each unbranched component leaves as one cluster. The walk
-and emit units have testbenches of their own in `dv/tests/`.
+seeded per case, or with handshakes that alternate every cycle, from random
+flop and RAM state, compares every output beat, runs the APB accesses and
+resets of the case, offers a word throughout every reset, reads STATUS in the
+first cycle after INIT, checks every STATUS and counter read under traffic
+against the port timing of the specification, and stops on a cycle watchdog.
+At the ports it also checks that APB has no wait states, that s_axis_tready
+stays low through INIT and never follows s_axis_tvalid within a cycle, and
+that a stalled output beat is held. Four cases of each build run again from
+all-zero and all-one state and must give the same output beats on the same
+cycles. Checker modules with concurrent assertions are bound into every unit
+and the top (`dv/checkers/`). Every F case also passes a check with
+`scipy.ndimage.label` that each cluster lies in one component and each
+unbranched component leaves as one cluster. The walk and emit units have
+testbenches of their own in `dv/tests/`.
 
 ## Measured results
 
@@ -119,7 +120,7 @@ was run on.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 279 passed, 0 failed: every case of both builds with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches, before the spec cases and the port checks of the testbench. With them, every case of both builds (69 each) passed, with the four runs from all-zero and all-one state and the model self-tests. The other label checks and the unit benches were not rerun | all pass | `make test` |
+| top-level cases against the model, both builds | 279 passed, 0 failed: every case of both builds with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches, before the spec cases and the port checks of the testbench. With them, every case of both builds (69 each) passed, with the four runs from all-zero and all-one state and the model self-tests. The other label checks and the unit benches were not rerun. The eight stress cases bring each build to 77 cases. After they were merged, 15 cases of each build (smoke, random_mix, reset_fill, double_abort, ctl_drain_clear, the two spec cases and the eight stress cases) passed with their label checks, 12 of them also from all-zero and all-one state, and the model self-tests passed. The other 62 cases of each build and the unit benches were not rerun on this revision | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
@@ -324,6 +325,15 @@ must stay below 40,000.
   prints is low by about 2% (F) and 5% (S) of its value. The widths follow
   the declarations, but a register added to the RTL must still be added to
   the checker with its enable.
+- The eight stress cases and the seed sweep (doc/verification.rst, Seed
+  sweep) ran before the port checks and the spec cases were merged. On this
+  revision the stress cases ran at SEED 0 only, and none of them has run
+  under `make coverage` or `make mutants`, so the coverage and mutant
+  figures do not include them.
+- After a DRAIN_MAX write under traffic the model cannot tell which walks
+  end before the write, so a later DRAIN_MAX read of the stimulus expects
+  only the bits on which every outcome agrees. The exact value is checked by
+  the testbench alone, against the port events.
 - Between 12 cycles after a frame's input tlast and its first output beat the
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
