@@ -7,8 +7,10 @@ set data_inputs [all_inputs -no_clocks]
 
 if {[current_design] eq "hrl_top"} {
   # The parent balances its clock tree against the insertion delay of this block, so port delays
-  # are taken from the clock at the reset synchronizer, a register of the tree like any other.
-  set io_reference [lindex [get_pins u_ctl.u_reset_sync.*/CLK] 0]
+  # are taken from the clock at the reset synchronizer, a register of the tree like any other. The
+  # flat netlist of make synth names it u_ctl.u_reset_sync, the netlist of the laid-out units
+  # u_ctl/u_reset_sync.
+  set io_reference [lindex [get_pins -quiet {u_ctl.u_reset_sync.*/CLK u_ctl/u_reset_sync.*/CLK}] 0]
   if {$io_reference eq ""} {
     error "no reset synchronizer clock pin to time the ports against"
   }
@@ -33,20 +35,13 @@ if {[current_design] eq "hrl_top"} {
 
   # A unit laid out alone times its ports against one flop on its ungated clock at its edge, which
   # stands for the clock at the unit's boundary in the parent.
-  array set unit_reference {
-    hrl_loop u_walk.walk_ctl_active*/CLK
-    hrl_ingest u_parse.ready_s1*/CLK
-    hrl_emit u_axis.m_axis_tvalid*/CLK
-    hrl_hitbuf walk_ctx_s1*/CLK
-    hrl_ctl out_of_reset_s1*/CLK
-  }
   set unit [current_design]
-  if {![info exists unit_reference($unit)]} {
+  if {![info exists budget_unit_reference($unit)]} {
     error "no port reference for unit $unit"
   }
-  set io_reference [get_pins $unit_reference($unit)]
+  set io_reference [get_pins $budget_unit_reference($unit)]
   if {[llength $io_reference] != 1} {
-    error "no single port reference $unit_reference($unit) in $unit"
+    error "no single port reference $budget_unit_reference($unit) in $unit"
   }
 
   # The synchronized reset is timed for recovery and removal like any other input. ctl takes the

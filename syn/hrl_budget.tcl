@@ -12,6 +12,15 @@
 set budget_wire_ps 50
 set budget_skew_ps 25
 
+# the flop of each unit whose clock pin times its ports
+array set budget_unit_reference {
+  hrl_loop u_walk.walk_ctl_active*/CLK
+  hrl_ingest u_parse.ready_s1*/CLK
+  hrl_emit u_axis.m_axis_tvalid*/CLK
+  hrl_hitbuf walk_ctx_s1*/CLK
+  hrl_ctl out_of_reset_s1*/CLK
+}
+
 # launch shares by the logic that the driver has between its flops or macros and the port
 #   flop     a flop of the driver, with at most a buffer tree to the port
 #   select   a flop of the driver through a multiplexer or a few gates
