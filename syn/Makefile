@@ -183,6 +183,57 @@ $(addprefix pnr-stages-,$(PNR_RUNS)): pnr-stages-%:
 	  printf '%-6s %-28s %12s %10d\n' $* $$(basename $$log .log) $$elapsed $$((peak / 1024)); \
 	done
 
+# Timing of the assembled block. hrl_top is elaborated with its units as black boxes, and each unit
+# is read from its layout run: the routed netlist and parasitics (final), the synthesized netlist
+# with ideal clocks (unit_synth), or the routed netlist where there is one and the synthesized one
+# elsewhere (mix). Only final is a sign-off result. The layout runs are read from STA_PNR_ROOT and
+# the synthesized netlists from STA_SYNTH_ROOT, which can be the build/pnr folder of another clone.
+STA_ROOT := $(HRL_ROOT)/build/sta
+STA_STAGE ?= final
+STA_PNR_ROOT ?= $(PNR_ROOT)
+STA_SYNTH_ROOT ?= $(STA_PNR_ROOT)
+STA_CORNERS ?= WC BC
+
+.PHONY: $(addprefix sta-top-,$(BUILDS))
+
+# OpenSTA reads no parameters on an instance, so they are taken out of the netlist of hrl_top
+$(addprefix sta-top-,$(BUILDS)): sta-top-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@case "$(STA_STAGE)" in final|unit_synth|mix) ;; \
+	  *) echo "STA_STAGE must be final, unit_synth or mix"; exit 1;; esac
+	rm -rf $(STA_ROOT)/$*_$(STA_STAGE)
+	mkdir -p $(STA_ROOT)/$*_$(STA_STAGE)
+	cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.log -p " \
+	  read_liberty -lib $(macro_libs); \
+	  read_slang -D SYNTHESIS -f rtl/hrl_$(call lower,$*).f --top hrl_top \
+	    $(addprefix --blackboxed-module hrl_,$(UNITS_$*)); \
+	  hierarchy -top hrl_top; \
+	  write_json $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.json; \
+	  write_verilog -noattr $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top_parameters.v"
+	awk '/^  hrl_[a-z]+ #\($$/ {sub(/ #\($$/, ""); print; skip = 1; next} \
+	  skip && /^  \) / {sub(/^  \) /, "  "); skip = 0} !skip' \
+	  $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top_parameters.v > $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.v
+	@status=0; \
+	for corner in $(STA_CORNERS); do \
+	  HRL_ROOT=$(HRL_ROOT) HRL_BUILD=$* HRL_CORNER=$$corner HRL_STAGE=$(STA_STAGE) \
+	    HRL_LIBS="$$($(call flow,$*) -s print-$${corner}_LIB_FILES | sed "s/^$${corner}_LIB_FILES: //")" \
+	    HRL_TOP_NETLIST=$(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.v \
+	    HRL_TOP_JSON=$(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.json \
+	    HRL_SDC=$(SYN_DIR)/constraint_$(call lower,$*).sdc \
+	    HRL_PNR_ROOT=$(STA_PNR_ROOT) HRL_SYNTH_ROOT=$(STA_SYNTH_ROOT) \
+	    HRL_OUT=$(STA_ROOT)/$*_$(STA_STAGE) \
+	    $(STA) -no_init -no_splash -exit $(SYN_DIR)/hrl_sta_top.tcl \
+	    > $(STA_ROOT)/$*_$(STA_STAGE)/sta_$$corner.log 2>&1 || status=1; \
+	  if test -s $(STA_ROOT)/$*_$(STA_STAGE)/summary_$$corner.txt; then \
+	    cat $(STA_ROOT)/$*_$(STA_STAGE)/summary_$$corner.txt; \
+	  else \
+	    echo "FAIL build $* $$corner: no summary, see $(STA_ROOT)/$*_$(STA_STAGE)/sta_$$corner.log"; \
+	    status=1; \
+	  fi; \
+	  echo; \
+	done; \
+	exit $$status
+
 # Memory macros by shape, from elaboration alone. The shapes used must be exactly
 # those that the build's config lists.
 MACRO_ROOT := $(HRL_ROOT)/build/macros
