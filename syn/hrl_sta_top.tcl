@@ -123,24 +123,22 @@ if {[llength $failures] != 0} {
 dict for {inst spef} $routed {
   read_spef -path $inst $spef
 }
+report_parasitic_annotation
 
 # the block's own constraints, those of make synth
 read_sdc $::env(HRL_SDC)
 set io_reference $::io_reference
 
-# A routed unit's clock is propagated through its own tree. The clock of a synthesized unit is
-# ideal, and its reset tree is one unbuffered net, so its reset paths are not timed, as in make
-# synth.
-if {[llength $synthesized] == 0} {
-  set_propagated_clock [all_clocks]
-} else {
-  foreach inst [dict keys $routed] {
-    foreach pin [get_pins -of_objects [get_nets $inst/clk]] {
-      if {![get_property $pin is_hierarchical] && [get_property $pin direction] eq "input"} {
-        set_propagated_clock $pin
-      }
-    }
-  }
+# A routed unit's clock is propagated through its own tree. The clock of a synthesized unit is made
+# ideal at the clock pins of its registers and gates, with no latency and no transition, because
+# OpenSTA adds the latency at the reference pin of an input delay only to a propagated clock.
+# The reset tree of a synthesized unit is one unbuffered net, so its reset paths are not timed, as
+# in make synth.
+set_propagated_clock [all_clocks]
+foreach inst $synthesized {
+  set clock_pins [get_pins -quiet [list $inst/*/CLK $inst/*/clk]]
+  set_clock_latency 0 $clock_pins
+  set_assigned_transition 0 $clock_pins
 }
 foreach inst $synthesized {
   if {[dict get $units $inst] eq "hrl_ctl"} {
@@ -150,18 +148,24 @@ foreach inst $synthesized {
   }
 }
 
-# clock arrival at a register clock pin, rising edge
+# early and late clock arrival at a register clock pin, rising edge
 proc clock_arrival {pin} {
-  set path [sta::vertex_worst_arrival_path_rf [lindex [$pin vertices] 0] rise max]
-  if {$path eq "NULL"} {
-    fail "no clock arrival at [get_full_name $pin]"
-    return 0.0
+  set arrivals {}
+  foreach min_max {min max} {
+    set path [sta::vertex_worst_arrival_path_rf [lindex [$pin vertices] 0] rise $min_max]
+    if {$path eq "NULL"} {
+      fail "no clock arrival at [get_full_name $pin]"
+      return {0.0 0.0}
+    }
+    lappend arrivals [expr {[$path arrival] * 1e12}]
   }
-  return [expr {[$path arrival] * 1e12}]
+  return $arrivals
 }
 
-# worst path of a search, as slack, startpoint and endpoint
+# worst path of a search, as slack, startpoint and endpoint, with its report in the paths file
 proc worst_path {args} {
+  report_checks {*}$args -format full_clock_expanded -fields {cap slew fanout} -digits 1 \
+    >> $::out_dir/paths_$::corner.txt
   set path_ends [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1 \
     -sort_by_slack]
   if {[llength $path_ends] == 0} {
@@ -186,25 +190,29 @@ foreach {inst module} $units {
     fail "no single reference flop $budget_unit_reference($module) in $inst"
   }
   if {$inst in $synthesized} {
-    dict set reference $inst 0.0
+    dict set reference $inst {0.0 0.0}
     dict set tree $inst {ideal ideal -}
     continue
   }
   dict set reference $inst [clock_arrival [lindex $pins 0]]
-  set arrivals {}
+  set early {}
+  set late {}
   foreach pin $register_clock_pins {
     if {[string first $inst/ [get_full_name $pin]] == 0} {
-      lappend arrivals [clock_arrival $pin]
+      lassign [clock_arrival $pin] pin_early pin_late
+      lappend early $pin_early
+      lappend late $pin_late
     }
   }
-  if {[llength $arrivals] == 0} {
+  if {[llength $early] == 0} {
     fail "no register clock pin in $inst"
-    set arrivals 0.0
+    set early 0.0
+    set late 0.0
   }
-  dict set tree $inst [list [ps [tcl::mathfunc::min {*}$arrivals]] \
-    [ps [tcl::mathfunc::max {*}$arrivals]] [llength $arrivals]]
+  dict set tree $inst [list [ps [tcl::mathfunc::min {*}$early]] [ps [tcl::mathfunc::max {*}$late]] \
+    [llength $early]]
 }
-set io_arrival 0.0
+set io_arrival {0.0 0.0}
 if {[regsub {/.*$} [get_full_name $io_reference] ""] ni $synthesized} {
   set io_arrival [clock_arrival $io_reference]
 }
@@ -343,23 +351,27 @@ synthesized with ideal clocks [join $synthesized_names {, }]"
     fail "not a sign-off result, $name is not routed (make -C syn pnr-${build}_[string range $name 4 end])"
   }
 }
-out "nets of hrl_top have no layout: their wires are ideal, with no resistance or capacitance, and\
-their loads are the unit pins alone. The clock reaches every unit's clk pin at 0 ps."
+out "The nets of hrl_top have no layout. Each net that leaves a unit is ideal in this run, with no\
+resistance or capacitance, from its driver to every load, also inside the routed units, because\
+OpenSTA takes no parasitics from a unit's SPEF for a net that continues outside it. The clock reaches\
+the root buffer of every unit at 0 ps with no transition."
 out ""
 out "clock insertion delay (ps)"
-out [format "%-18s %-11s %-11s %10s %9s %9s %6s" instance netlist clock reference tree_min \
-  tree_max sinks]
+out [format "%-18s %-11s %-11s %9s %9s %9s %9s %6s" instance netlist clock reference_min \
+  reference_max tree_min tree_max sinks]
 foreach {inst module} $units {
   set kind [expr {[dict exists $routed $inst] ? {routed propagated} : {synthesized ideal}}]
+  lassign [dict get $reference $inst] early late
   lassign [dict get $tree $inst] low high count
-  out [format "%-18s %-11s %-11s %10s %9s %9s %6s" $inst {*}$kind [ps [dict get $reference $inst]] \
+  out [format "%-18s %-11s %-11s %9s %9s %9s %9s %6s" $inst {*}$kind [ps $early] [ps $late] \
     $low $high $count]
 }
 
 out ""
-out "skew between the reference clocks of two units joined by a row, receiver minus driver (ps),\
-within +$budget_skew_ps (hold) and -$budget_wire_ps (setup, wire and skew)"
-out [format "%-18s %-18s %8s  %s" driver receiver skew rows]
+out "skew between the reference clocks of two units joined by a row (ps). For hold, the late\
+receiver clock less the early driver clock, at most $budget_skew_ps. For setup, the late driver\
+clock less the early receiver clock, at most $budget_wire_ps with the wire ideal."
+out [format "%-18s %-18s %8s %8s  %s" driver receiver hold setup rows]
 set pairs {}
 foreach key [dict keys $crossings] {
   lassign $key pattern class driver receiver
@@ -367,25 +379,31 @@ foreach key [dict keys $crossings] {
 }
 foreach pair [lsort [dict keys $pairs]] {
   lassign $pair driver receiver
-  set skew [expr {[dict get $reference $receiver] - [dict get $reference $driver]}]
-  out [format "%-18s %-18s %8s  %s" $driver $receiver [ps $skew] \
+  lassign [dict get $reference $driver] driver_early driver_late
+  lassign [dict get $reference $receiver] receiver_early receiver_late
+  set hold_skew [expr {$receiver_late - $driver_early}]
+  set setup_skew [expr {$driver_late - $receiver_early}]
+  out [format "%-18s %-18s %8s %8s  %s" $driver $receiver [ps $hold_skew] [ps $setup_skew] \
     [join [lsort -unique [dict get $pairs $pair]] " "]]
-  if {$skew > $budget_skew_ps} {
-    fail "the reference clock of $receiver is [ps $skew] ps after that of $driver, more than the\
-$budget_skew_ps ps of hold that the budget allows"
+  if {$hold_skew > $budget_skew_ps} {
+    fail "the reference clock of $receiver is up to [ps $hold_skew] ps after that of $driver, more\
+than the $budget_skew_ps ps of hold skew that the budget allows"
   }
-  if {-$skew > $budget_wire_ps} {
-    fail "the reference clock of $driver is [ps [expr {-$skew}]] ps after that of $receiver, more\
-than the $budget_wire_ps ps of setup that the budget allows"
+  if {$setup_skew > $budget_wire_ps} {
+    fail "the reference clock of $driver is up to [ps $setup_skew] ps after that of $receiver, more\
+than the $budget_wire_ps ps of wire and skew that the budget allows"
   }
 }
 
 out ""
-out "block ports, timed against [get_full_name $io_reference] at [ps $io_arrival] ps"
-out [format "%-8s %-18s %10s %8s" interface instance reference offset]
+lassign $io_arrival io_early io_late
+out "block ports, timed against [get_full_name $io_reference] at [ps $io_early] to [ps $io_late] ps.\
+The offset is the late clock of the unit's reference less that of the block's reference."
+out [format "%-9s %-18s %9s %9s %8s" interface instance reference_min reference_max offset]
 foreach {interface inst} $interfaces {
-  set arrival [dict get $reference $inst]
-  out [format "%-8s %-18s %10s %8s" $interface $inst [ps $arrival] [ps [expr {$arrival - $io_arrival}]]]
+  lassign [dict get $reference $inst] early late
+  out [format "%-9s %-18s %9s %9s %8s" $interface $inst [ps $early] [ps $late] \
+    [ps [expr {$late - $io_late}]]]
 }
 
 out ""
