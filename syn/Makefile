@@ -208,6 +208,7 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 	  read_slang -D SYNTHESIS -f rtl/hrl_$(call lower,$*).f --top hrl_top \
 	    $(addprefix --blackboxed-module hrl_,$(UNITS_$*)); \
 	  hierarchy -top hrl_top; \
+	  opt_clean -purge; \
 	  write_json $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.json; \
 	  write_verilog -noattr $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top_parameters.v"
 	awk '/^  hrl_[a-z]+ #\($$/ {sub(/ #\($$/, ""); print; skip = 1; next} \
