@@ -212,8 +212,9 @@ foreach {inst module} $units {
   dict set tree $inst [list [ps [tcl::mathfunc::min {*}$early]] [ps [tcl::mathfunc::max {*}$late]] \
     [llength $early]]
 }
+set io_inst [regsub {/.*$} [get_full_name $io_reference] ""]
 set io_arrival {0.0 0.0}
-if {[regsub {/.*$} [get_full_name $io_reference] ""] ni $synthesized} {
+if {$io_inst ni $synthesized} {
   set io_arrival [clock_arrival $io_reference]
 }
 
@@ -370,7 +371,8 @@ foreach {inst module} $units {
 out ""
 out "skew between the reference clocks of two units joined by a row (ps). For hold, the late\
 receiver clock less the early driver clock, at most $budget_skew_ps. For setup, the late driver\
-clock less the early receiver clock, at most $budget_wire_ps with the wire ideal."
+clock less the early receiver clock, at most $budget_wire_ps with the wire ideal. A pair with a\
+synthesized unit has no skew to compare."
 out [format "%-18s %-18s %8s %8s  %s" driver receiver hold setup rows]
 set pairs {}
 foreach key [dict keys $crossings] {
@@ -379,12 +381,16 @@ foreach key [dict keys $crossings] {
 }
 foreach pair [lsort [dict keys $pairs]] {
   lassign $pair driver receiver
+  set rows [join [lsort -unique [dict get $pairs $pair]] " "]
+  if {$driver in $synthesized || $receiver in $synthesized} {
+    out [format "%-18s %-18s %8s %8s  %s" $driver $receiver - - $rows]
+    continue
+  }
   lassign [dict get $reference $driver] driver_early driver_late
   lassign [dict get $reference $receiver] receiver_early receiver_late
   set hold_skew [expr {$receiver_late - $driver_early}]
   set setup_skew [expr {$driver_late - $receiver_early}]
-  out [format "%-18s %-18s %8s %8s  %s" $driver $receiver [ps $hold_skew] [ps $setup_skew] \
-    [join [lsort -unique [dict get $pairs $pair]] " "]]
+  out [format "%-18s %-18s %8s %8s  %s" $driver $receiver [ps $hold_skew] [ps $setup_skew] $rows]
   if {$hold_skew > $budget_skew_ps} {
     fail "the reference clock of $receiver is up to [ps $hold_skew] ps after that of $driver, more\
 than the $budget_skew_ps ps of hold skew that the budget allows"
@@ -402,8 +408,9 @@ The offset is the late clock of the unit's reference less that of the block's re
 out [format "%-9s %-18s %9s %9s %8s" interface instance reference_min reference_max offset]
 foreach {interface inst} $interfaces {
   lassign [dict get $reference $inst] early late
-  out [format "%-9s %-18s %9s %9s %8s" $interface $inst [ps $early] [ps $late] \
-    [ps [expr {$late - $io_late}]]]
+  set offset [expr {$inst in $synthesized || $io_inst in $synthesized ? "-" \
+    : [ps [expr {$late - $io_late}]]}]
+  out [format "%-9s %-18s %9s %9s %8s" $interface $inst [ps $early] [ps $late] $offset]
 }
 
 out ""
