@@ -218,8 +218,19 @@ if {$io_inst ni $synthesized} {
   set io_arrival [clock_arrival $io_reference]
 }
 
+# a unit input that nothing reads inside the unit, such as the payload ports of build S
+proc unread {pin} {
+  foreach load [get_pins -quiet -of_objects [get_nets -quiet [get_full_name $pin]]] {
+    if {[get_property $load direction] eq "input"} {
+      return 0
+    }
+  }
+  return 1
+}
+
 # connections between units by budget row, from the nets of hrl_top
 set crossings {}
+set rows_seen {}
 foreach net [get_nets *] {
   set driver ""
   set loads {}
@@ -241,7 +252,11 @@ foreach net [get_nets *] {
     continue
   }
   foreach {inst pin} $loads {
-    dict lappend crossings [list {*}$row $driver $inst] $pin
+    set key [list {*}$row $driver $inst]
+    dict set rows_seen $key 1
+    if {![unread $pin]} {
+      dict lappend crossings $key $pin
+    }
   }
 }
 
@@ -265,8 +280,13 @@ proc class_line {class name driver receiver setup hold} {
   }
 }
 
-foreach key [lsort [dict keys $crossings]] {
+foreach key [lsort [dict keys $rows_seen]] {
   lassign $key pattern class driver receiver
+  if {![dict exists $crossings $key]} {
+    lappend class_lines [format "%-5s %-38s %-18s %-18s %9s %9s  %s" row "$pattern ($class)" \
+      $driver $receiver - - "not read by $receiver"]
+    continue
+  }
   set pins [dict get $crossings $key]
   set setup [worst_path -path_delay max -through $pins]
   set hold [worst_path -path_delay min -through $pins]
