@@ -214,6 +214,9 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 	awk '/^  hrl_[a-z]+ #\($$/ {sub(/ #\($$/, ""); print; skip = 1; next} \
 	  skip && /^  \) / {sub(/^  \) /, "  "); skip = 0} !skip' \
 	  $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top_parameters.v > $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.v
+	for unit in $(UNITS_$*); do \
+	  $(call unit_settings,$*_$$unit) > $(STA_ROOT)/$*_$(STA_STAGE)/settings_$$unit.txt; \
+	done
 	@status=0; \
 	for corner in $(STA_CORNERS); do \
 	  HRL_ROOT=$(HRL_ROOT) HRL_BUILD=$* HRL_CORNER=$$corner HRL_STAGE=$(STA_STAGE) \

@@ -45,6 +45,7 @@ dict for {inst cell} $top_cells {
 
 # the routed netlist of each unit's layout run, or its synthesized netlist before layout
 set netlists {}
+set stale {}
 set routed {}
 set synthesized {}
 foreach {inst module} $units {
@@ -62,9 +63,13 @@ foreach {inst module} $units {
     set here [pwd]
     cd $::env(HRL_ROOT)
     if {[catch {exec sha256sum --quiet -c $checksums} message]} {
-      fail "unit $unit: the inputs of its layout run have changed since ($message), run make -C syn pnr-$run"
+      lappend stale $run "its input files differ from those of the run ([lindex [split $message \n] 0])"
     }
     cd $here
+    set settings $::env(HRL_PNR_ROOT)/$run/settings.txt
+    if {[catch {exec diff -q $settings $out_dir/settings_$unit.txt} message]} {
+      lappend stale $run "its config settings differ from those of the run ([lindex [split $message \n] 0])"
+    }
     lappend netlists $final
     dict set routed $inst $spef
   } elseif {$stage ne "final" && [file readable $synth]} {
@@ -82,6 +87,11 @@ if {[llength $failures] != 0} {
   write_summary
 }
 
+# A layout run whose inputs have changed since fails the result, but it is still timed.
+foreach {run message} $stale {
+  fail "layout run $run: $message, run make -C syn pnr-$run"
+}
+
 foreach lib $::env(HRL_LIBS) {
   read_liberty $lib
 }
@@ -93,6 +103,7 @@ link_design hrl_top
 
 # Every port that hrl_top connects must be a port of the unit netlist with the same width, and
 # every port of the unit netlist must be connected.
+set failure_count [llength $failures]
 foreach {inst module} $units {
   set cell [get_cells $inst]
   if {![get_property $cell is_hierarchical]} {
@@ -116,7 +127,7 @@ foreach {inst module} $units {
     }
   }
 }
-if {[llength $failures] != 0} {
+if {[llength $failures] != $failure_count} {
   write_summary
 }
 
