@@ -216,6 +216,8 @@ $(addprefix sta-top-,$(BUILDS)): sta-top-%:
 	  $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top_parameters.v > $(STA_ROOT)/$*_$(STA_STAGE)/hrl_top.v
 	for unit in $(UNITS_$*); do \
 	  $(call unit_settings,$*_$$unit) > $(STA_ROOT)/$*_$(STA_STAGE)/settings_$$unit.txt; \
+	  ($(call unit_files,$*_$$unit,$(STA_ROOT)/$*_$(STA_STAGE)/modules_$$unit.txt)) \
+	    > $(STA_ROOT)/$*_$(STA_STAGE)/files_$$unit.txt; \
 	done
 	@status=0; \
 	for corner in $(STA_CORNERS); do \

@@ -63,16 +63,25 @@ foreach {inst module} $units {
     set here [pwd]
     cd $::env(HRL_ROOT)
     if {[catch {exec sha256sum --quiet -c $checksums} message]} {
-      lappend stale $run "its input files differ from those of the run ([lindex [split $message \n] 0])"
+      lappend stale pnr-$run "its input files differ from those of the run ([lindex [split $message \n] 0])"
     }
     cd $here
     set settings $::env(HRL_PNR_ROOT)/$run/settings.txt
     if {[catch {exec diff -q $settings $out_dir/settings_$unit.txt} message]} {
-      lappend stale $run "its config settings differ from those of the run ([lindex [split $message \n] 0])"
+      lappend stale pnr-$run "its config settings differ from those of the run ([lindex [split $message \n] 0])"
     }
     lappend netlists $final
     dict set routed $inst $spef
   } elseif {$stage ne "final" && [file readable $synth]} {
+    set file [open $out_dir/files_$unit.txt]
+    set sources [read $file]
+    close $file
+    foreach source $sources {
+      if {[file mtime [file join $::env(HRL_ROOT) $source]] > [file mtime $synth]} {
+        lappend stale pnr-synth-$run "its netlist is older than [file tail $source]"
+        break
+      }
+    }
     lappend netlists $synth
     lappend synthesized $inst
   } elseif {$stage eq "final"} {
@@ -88,8 +97,8 @@ if {[llength $failures] != 0} {
 }
 
 # A layout run whose inputs have changed since fails the result, but it is still timed.
-foreach {run message} $stale {
-  fail "layout run $run: $message, run make -C syn pnr-$run"
+foreach {target message} $stale {
+  fail "unit run [regsub {^pnr-(synth-)?} $target ""]: $message, run make -C syn $target"
 }
 
 foreach lib $::env(HRL_LIBS) {
