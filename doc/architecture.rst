@@ -1003,6 +1003,127 @@ bit of ingest_store_row_wdata (decode), so ingest has 263 ps (12.6%) for it
 after the two wire allowances. ``hrl_ingest_commit`` selects the cell's valid
 bit with a one-hot flop and an AND-OR for this reason.
 
+The assembled block is timed in OpenSTA at WC and BC by ``make -C syn
+sta-top-F`` and ``sta-top-S`` (``syn/hrl_sta_top.tcl``). Yosys elaborates
+``hrl_top`` from the RTL with its units as black boxes, and OpenSTA links it
+with the routed netlist and SPEF of each unit's layout run, after checking
+that every port has the same name and width in ``hrl_top`` and in the unit
+netlist. The constraints are those of ``hrl_top`` in ``make synth``, so the
+block's ports are timed against the reset synchronizer in ``hrl_ctl``, and
+the clock is propagated through each unit's own tree. The run reports the
+worst setup and hold slack inside each unit, across each budget row from one
+unit to another and at each interface of the block (s_axis, m_axis, APB). It
+also reports the insertion delay of each unit's reference flop and clock
+tree, and the skew between the reference clocks of every pair of units that
+a row joins. For hold, the late receiver clock less the early driver clock
+must not exceed 25 ps. For setup, the late driver clock less the early
+receiver clock must not exceed 50 ps, since the wire takes none of the
+allowance in this run. A unit without a routed netlist, or whose RTL files
+or config settings differ from those of its layout run, fails the run with
+its make target. ``STA_STAGE=unit_synth`` reads the synthesized netlist of
+each run (``make -C syn pnr-synth-F_loop`` and the like) with ideal clocks
+instead, and ``STA_STAGE=mix`` the routed netlist where there is one and the
+synthesized one elsewhere. Neither is a sign-off result, and both fail for
+every unit that is not routed.
+
+The block has no floorplan of its own, so the nets of ``hrl_top`` have no
+layout. In this run every net that leaves a unit is ideal from its driver to
+its loads, with no resistance or capacitance, also over its part inside a
+routed unit, because OpenSTA takes no parasitics from a unit's SPEF for a net
+that continues outside the unit. The clock reaches the root buffer of every
+unit at 0 ps. The wire allowance and the 2 fF port load of the budget are
+therefore still not checked.
+
+On this revision the ctl of F is the one unit routed in a layout run that
+matches it (revision 143df88, whose RTL, config and budget rows are those of
+this revision). The ingest and loop of F had passed clock tree synthesis, and
+their insertion delays are taken there, with the flow's parasitics estimated
+from placement, which put those of ctl 11 to 15 ps above its routed values.
+The other units were read synthesized (``STA_STAGE=mix``). The slacks below
+are from ``STA_STAGE=unit_synth``, with every unit synthesized and ideal
+clocks. All figures are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - WC
+     - BC
+   * - ctl reference flop, routed
+     - 125.3 to 136.7
+     - 67.1 to 72.4
+   * - ctl clock tree, 585 sinks, routed
+     - 121.8 to 137.7
+     - 63.9 to 73.3
+   * - ingest reference flop, after clock tree synthesis
+     - 347.5 to 362.7
+     - 208.7 to 218.9
+   * - ingest clock tree, after clock tree synthesis
+     - 336.4 to 440.3
+     - 201.9 to 323.8
+   * - loop reference flop, after clock tree synthesis
+     - 751.2 to 788.9
+     - 533.7 to 562.7
+   * - loop clock tree, after clock tree synthesis
+     - 677.1 to 1,088.2
+     - 479.4 to 792.5
+   * - skew, ctl and ingest, after clock tree synthesis
+     - 222.7
+     - 141.0
+   * - skew, ctl and loop, after clock tree synthesis
+     - 648.9
+     - 484.8
+   * - skew, ingest and loop, after clock tree synthesis
+     - 441.4
+     - 354.0
+   * - worst setup inside a unit, between units, at the block ports (F)
+     - 805.2, 852.9, 368.5
+     - 1,463.8, 1,352.0, 610.0
+   * - worst hold inside a unit, between units, at the block ports (F)
+     - 54.8, 77.0, 18.7
+     - 1.4, 15.9, 6.7
+   * - worst setup inside a unit, between units, at the block ports (S)
+     - 968.6, 978.9, 397.5
+     - 1,543.1, 1,345.6, 623.8
+   * - worst hold inside a unit, between units, at the block ports (S)
+     - 54.8, 81.8, 16.7
+     - 1.4, 33.2, 6.4
+
+A skew in the table is the late clock of the later unit less the early clock
+of the earlier one, which is the figure that both the hold allowance (25 ps)
+and the setup allowance (50 ps) limit, whichever way the row runs. With ideal
+clocks every class of path has positive slack in both builds. The emit
+netlists are older than this revision's emit RTL, which the run reports.
+
+The unit trees break the budget's assumption by far. The ctl tree has 585
+sinks on a small die, while the loop's clock reaches about 3,300 flops and
+macros on a core of 127,676 um2, and ingest's about 1,100 on a core at 25%
+utilization. Every row from ctl or
+ingest to the loop (ctl_pend_clear_all, ctl_pend_gate_en,
+ctl_store_scrub\_*, ctl_walk_frame, ingest_store\_*, ingest_pend_set\_*
+and rst_sync_n) and from ctl to ingest (ctl_ingest\_*, rst_sync_n) loses the
+skew from its hold or removal, of which the receiver's -25 ps covers little. Every row
+the other way, from the loop to ctl (store_ctl\_*, walk_ctl\_*), from the
+loop to ingest (store_cell_rdata) and from ingest to ctl (ingest_ctl\_*),
+loses it from its setup, beyond the 50 ps allowance. The block's ports move
+in the same way (R6-10), because the ingest run timed s_axis against its own
+reference flop, which arrives about 210 ps after the synchronizer in ctl
+that times the block's ports.
+
+A larger allowance cannot absorb several hundred ps in a period of 2,083
+ps, and it would void the layouts of both units of every row. Timing each
+unit's ports against a clock latency common to all units, in the unit SDC,
+instead of against its own reference flop would let each unit's flow repair
+its own difference, but it changes the port delays of every unit and voids
+every layout. The fix that keeps the budget table and the unit layouts is a
+parent clock tree that delays each unit's clock to a common insertion delay,
+which this run does not model yet. It cannot balance the loop at both
+corners alone, because the trees scale differently between them (ctl's is
+1.8 times slower at WC than at BC, the loop's 1.4 times), so a delay that
+balances ctl against the loop at WC leaves about 100 ps at BC. The loop's
+insertion delay, and the 411 ps between its earliest and latest sinks, must
+come down as well, which is a new loop run.
+
 Unit synthesis
 ^^^^^^^^^^^^^^
 

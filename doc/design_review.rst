@@ -348,18 +348,25 @@ reset and a TBIN_SHIFT write in mid-frame.
      - A receiving unit takes every input as changing 25 ps before its own
        reference edge (budget_skew_ps), so hold is fixed inside the unit
        for that much skew, and the 50 ps allowance of each connection covers
-       the wire and the remaining skew for setup. The assembled block with a
-       top-level clock tree is not timed.
-     - make pnr (hold at BC of every unit). Open for the assembled block,
-       see README known issues
+       the wire and the remaining skew for setup. The assembled block is
+       timed with each unit's own tree, and the skew between the reference
+       clocks of every pair of joined units is compared with these
+       allowances. After clock tree synthesis ctl, ingest and the loop differ
+       by 223 to 649 ps at WC, and no parent tree balances them yet.
+     - make pnr (hold at BC of every unit), make -C syn sta-top-F and
+       sta-top-S (skew of every joined pair at WC and BC). Open, see README
+       known issues
    * - R6-3
      - high
      - The 50 ps wire allowance, the 2 fF port load and the BUFx2 input
        drive are never checked against a floorplan of the block. A 300 um
        unbuffered net between two units takes about 250 ps.
-     - None yet. The units' pins and the nets between them need a
-       top-level floorplan, which the unit runs do not make.
-     - Open, see README known issues
+     - None yet for the wires. The assembled block times every path between
+       two units in one cycle, but with the nets of ``hrl_top`` ideal,
+       because the units' pins and the nets between them need a top-level
+       floorplan, which the unit runs do not make.
+     - make -C syn sta-top-F and sta-top-S for the paths. Open for the wires
+       and loads, see README known issues
    * - R6-4
      - high
      - With the synchronizer inside ctl, the reference pin of ``hrl_top``
@@ -413,9 +420,11 @@ reset and a TBIN_SHIFT write in mid-frame.
      - s_axis, m_axis and APB are timed against the reference flops of
        ingest, emit and ctl, so any latency difference between those units
        shifts the 30% outside budget of one interface against another.
-     - None yet. The parent's clock tree must balance the three, which the
-       assembled block would show.
-     - Open, see README known issues
+     - The assembled block reports the reference clocks of ingest, emit and
+       ctl against the synchronizer in ctl that times the block's ports.
+       After clock tree synthesis ingest's arrives about 210 ps after it. The
+       parent's clock tree must still balance the three.
+     - make -C syn sta-top-F and sta-top-S. Open, see README known issues
    * - R6-11
      - low
      - The reference pattern of emit (u_axis.out_valid) matched no flop,

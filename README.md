@@ -79,6 +79,7 @@ make -C syn macros  # macros per shape, both builds, checked against the flow co
 make power    # OpenSTA report_power from simulation activity, both builds (outside CI)
 make pnr      # layout of every unit of both builds at full size (outside CI)
 make -C syn synth-F_ingest  # one unit synthesized alone and timed against the port budgets (outside CI)
+make -C syn sta-top-F  # timing of the assembled block over the routed units at WC and BC (outside CI)
 make -C syn pnr-cells  # standard cells and macros per module, both builds (outside CI)
 make -C syn gate-audit # no clock-gate enable depends on RAM read data, both builds
 make gls      # gate-level test from X of the full-size netlists in Icarus (outside CI)
@@ -140,6 +141,7 @@ was run on.
 | power, S, slow corner, 480 MHz | on 451af40 as for F: 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
 | layout, every other unit of F and S | not run | as for the loop | `make pnr` |
+| timing of the assembled block, hrl_top over the unit netlists | F: only ctl is routed on a matching revision (143df88), its reference flop at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC). After clock tree synthesis, with estimated parasitics, the reference flops of ingest and the loop arrive at 347.5 to 362.7 and 751.2 to 788.9 ps (WC), 208.7 to 218.9 and 533.7 to 562.7 ps (BC), so the skew between ctl, ingest and the loop is 223 to 649 ps at WC and 141 to 485 ps at BC. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
 | gate-level test from X, full-size netlists of `make synth` | On this revision, smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. On revision 1159b63, before the walk, commit, ctl and emit changes of this revision, flow_ring_wrap_short also passed (16,910 output beats in F, 16,620 in S), and it was not rerun. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
 | gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 27 minutes in F, 21 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test). The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S. On the same revision 1159b63 as the row above | PASS | `make gls GLS_STAGE=unit_synth` |
 
@@ -249,13 +251,21 @@ must stay below 40,000.
   hitbuf 109.9 ps (5.3%), and every flop row has at most about 10% at its
   driver. Moving the collision select into the loop would remove the round
   trip, but it changes the loop's RTL, whose layout run is this revision's.
-- The assembled block is not timed. Nothing builds the parent's clock tree
-  or checks that it leaves the units' reference clocks within the 25 ps of
-  hold and the 50 ps allowance of setup that the budgets assume, that the
-  nets between the units fit their wire allowance and the 2 fF port load,
-  or that the reference flops of ingest, emit and ctl, which time s_axis,
-  m_axis and APB, arrive together (doc/design_review.rst, R6-2, R6-3 and
-  R6-10).
+- The assembled block is timed by `make -C syn sta-top-F` and `sta-top-S`,
+  but only the ctl of F is routed on a matching revision, so the block has no
+  sign-off timing. The clock trees of the units break the budget's
+  assumption that their reference clocks arrive within 25 ps. After clock
+  tree synthesis the reference flops of ctl, ingest and the loop arrive at
+  about 140, 355 and 770 ps at WC (80, 214 and 548 ps at BC), so every row
+  between two of them loses 141 to 649 ps from its hold or its setup, and
+  s_axis moves by about 210 ps against APB (doc/architecture.rst, Port
+  timing). A parent clock tree that delays each unit's clock to a common
+  insertion delay keeps the budget table and the unit layouts, but with the
+  trees as they are it cannot balance the loop at both corners, so the
+  loop's insertion delay must come down as well. The nets of hrl_top are
+  ideal in that run, because the block has no floorplan, so the wire
+  allowance and the 2 fF port load are still not checked
+  (doc/design_review.rst, R6-2, R6-3 and R6-10).
 - Most of the power at 10% load is the leakage of the fakeram Liberty
   models (13.4 mW of 17.7 mW in F), which the clock gates cannot reduce. The
   larger number of smaller macros chosen to fit the arrays raised it from
