@@ -1198,6 +1198,16 @@ be parsed, when a check has no path at a corner, and on any failing column.
 A unit's result stands for the release only while the report passes on the
 current revision.
 
+``make -C syn sta-top-F`` and ``sta-top-S`` then time the assembled block
+from the routed netlist and SPEF of every unit at WC and BC (Horley-TCE
+architecture, Port timing). They fail when a unit has no routed netlist, when
+a port differs in name or width between ``hrl_top`` and a unit netlist, when
+a unit's files or settings differ from those of its layout run, on any
+negative slack, on a row or interface without a timed path, and when the
+reference clocks of two joined units are further apart than the budget
+allows. With ``STA_STAGE=unit_synth`` or ``mix`` they also fail for every
+unit that is not routed, because those stages are not a sign-off result.
+
 Timing
 ~~~~~~
 
