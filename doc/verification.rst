@@ -1203,9 +1203,9 @@ from the routed netlist and SPEF of every unit at WC and BC (Horley-TCE
 architecture, Port timing). They fail when a unit has no routed netlist, when
 a port differs in name or width between ``hrl_top`` and a unit netlist, when
 a unit's files or settings differ from those of its layout run, on any
-negative slack, on a row or interface without a timed path, and when the
-reference clocks of two joined units are further apart than the budget
-allows. With ``STA_STAGE=unit_synth`` or ``mix`` they also fail for every
+negative slack, when a row that its receiver reads or an interface of the
+block has no timed path, and when the reference clocks of two joined units
+are further apart than the budget allows. With ``STA_STAGE=unit_synth`` or ``mix`` they also fail for every
 unit that is not routed, because those stages are not a sign-off result.
 
 Timing
