@@ -1036,12 +1036,15 @@ therefore still not checked.
 
 On this revision the ctl of F is the one unit routed in a layout run that
 matches it (revision 143df88, whose RTL, config and budget rows are those of
-this revision). The ingest and loop of F had passed clock tree synthesis, and
-their insertion delays are taken there, with the flow's parasitics estimated
-from placement, which put those of ctl 11 to 15 ps above its routed values.
-The other units were read synthesized (``STA_STAGE=mix``). The slacks below
-are from ``STA_STAGE=unit_synth``, with every unit synthesized and ideal
-clocks. All figures are in ps.
+this revision), and it was timed with the other units synthesized
+(``STA_STAGE=mix``). The ingest of F (revision 143df88) and its loop
+(revision afa3285, with the same loop RTL and config) had passed clock tree
+synthesis, and their insertion delays are taken from that database in
+OpenROAD with parasitics estimated from placement, which put those of ctl 11
+to 15 ps above its routed values. The ingest run was stopped in detailed
+routing, and the loop run had not finished. The slacks are from
+``STA_STAGE=unit_synth``, with every unit synthesized and ideal clocks. All
+figures are in ps.
 
 .. list-table::
    :header-rows: 1
