@@ -1039,10 +1039,11 @@ matches it (revision 143df88, whose RTL, config and budget rows are those of
 this revision), and it was timed with the other units synthesized
 (``STA_STAGE=mix``). The ingest of F (revision 143df88) and its loop
 (revision afa3285, with the same loop RTL and config) had passed clock tree
-synthesis, and their insertion delays are taken from that database in
-OpenROAD with parasitics estimated from placement, which put those of ctl 11
-to 15 ps above its routed values. The ingest run was stopped in detailed
-routing, and the loop run had not finished. The slacks are from
+synthesis, and their insertion delays were read once in OpenROAD from that
+database (``4_cts.odb``) with parasitics estimated from placement, which put
+those of ctl 13 to 15 ps above its routed values. No make target repeats
+that reading. The ingest run was killed in detailed
+routing (signal 9), and the loop run had not finished. The slacks are from
 ``STA_STAGE=unit_synth``, with every unit synthesized and ideal clocks. All
 figures are in ps.
 
