@@ -256,10 +256,10 @@ must stay below 40,000.
   sign-off timing. The clock trees of the units break the budget's
   assumption that their reference clocks arrive within 25 ps. After clock
   tree synthesis the reference flops of ctl, ingest and the loop arrive at
-  about 140, 355 and 770 ps at WC (80, 214 and 548 ps at BC), so every row
+  about 145, 355 and 770 ps at WC (81, 214 and 548 ps at BC), so every row
   between two of them loses 223 to 649 ps at WC and 141 to 485 ps at BC
-  from its hold or its setup, and s_axis moves by about 210 ps against APB (doc/architecture.rst, Port
-  timing). A parent clock tree that delays each unit's clock to a common
+  from its hold or its setup, and s_axis moves by about 210 ps against APB
+  (doc/architecture.rst, Port timing). A parent clock tree that delays each unit's clock to a common
   insertion delay keeps the budget table and the unit layouts, but with the
   trees as they are it cannot balance the loop at both corners, so the
   loop's insertion delay must come down as well. The nets of hrl_top are
