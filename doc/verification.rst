@@ -1247,15 +1247,36 @@ another work folder is named for its build with ``GLS_NETLIST_F`` or
 fails if an RTL file is newer. ``GLS_CASES`` replaces the list of cases. The
 logs are written to ``build/gls/<stage>/<build>``.
 
-``GLS_STAGE=final`` runs hrl_top with the routed netlist of every unit of the
-build (``6_final.v`` of each layout run ``<build>_<unit>``, made by ``make -C
+``GLS_STAGE=final`` runs hrl_top with the routed netlist of each unit of the
+build (``6_final.v`` of the layout run ``<build>_<unit>``, made by ``make -C
 syn pnr-<build>_<unit>``) in place of that unit's RTL. ``GLS_STAGE=unit_synth``
 does the same with the synthesized netlist of each run (``1_2_yosys.v``, made
 by ``make -C syn pnr-synth-<build>_<unit>``, which stops the flow at the
-netlist). hrl_top and hrl_pkg stay RTL. A unit netlist that is
-missing or older than the RTL fails the target with the make target that
-makes it. ``GLS_PNR_ROOT`` points at the ``build/pnr`` folder of another work
-folder.
+netlist). hrl_top and hrl_pkg stay RTL. ``GLS_PNR_ROOT`` points at the
+``build/pnr`` folder of another work folder, whose netlists are read in
+place.
+
+``GLS_NETLIST_UNITS`` names the units that take the netlist of the stage
+(``GLS_NETLIST_UNITS="ctl loop"``), and the other units run from their RTL,
+so that each unit can be run as soon as its layout is done. By default every
+unit of the build takes its netlist. A name that is not a unit of the build
+fails the target, and such a run writes to a folder of its own
+(``build/gls/final_ctl_loop/<build>``). A named unit whose netlist is missing
+fails the target with the make target that makes it. A layout run keeps the
+checksums of its unit's RTL files and config, and its netlist fails if one of
+them differs from this work folder. Any other netlist fails if an RTL file
+of the build is newer. Before compiling, the target prints the revision of
+each layout run that it reads.
+
+Icarus cannot compile the RTL of the units, because it has no type
+parameters (hrl_emit_fifo) and rejects the package functions that size
+hrl_ram_sp. A unit that runs from RTL is therefore elaborated by Yosys
+(read_slang with SYNTHESIS defined, then proc and flatten, with no
+optimization or mapping) and written out as Verilog. Its RAMs and clock gates
+are then the fakeram7 macros and ICG cells of the netlists, and every flop
+starts unknown. Note that proc turns the branches of the RTL into
+multiplexers, so an unknown select gives an unknown result where an RTL
+simulator would take one branch.
 
 Synthesis keeps the port names of a unit. A packed struct port becomes a
 vector of the same name and width, and the unpacked array port
@@ -1264,11 +1285,12 @@ with element [0][0] in the top bits. Icarus connects the packed structs of
 hrl_top to these vectors by name, but it fails on the BUILD parameter that
 hrl_top gives to a netlist module, and it cannot connect an unpacked array to
 a vector. Each unit that takes BUILD (ingest, loop, emit and ctl) therefore
-runs under a hand-written adapter in ``dv/gls`` (``hrl_<unit>_adapter.sv``).
+runs under a hand-written adapter in ``dv/gls`` (``hrl_<unit>_adapter.sv``),
+from a netlist or from RTL alike.
 The adapter has the unit's name, parameters and ports and instantiates the
-netlist, which the target reads from a copy with the module renamed to
-``hrl_<unit>_netlist``. The netlist of hrl_hitbuf is read as it is. The target
-fails if Icarus reports a port connected with the wrong width.
+unit, which the target reads from a copy with the module renamed to
+``hrl_<unit>_netlist``. hrl_hitbuf is read from a copy under its own name.
+The target fails if Icarus reports a port connected with the wrong width.
 
 The netlist runs in Icarus Verilog with the ASAP7 cell models of the flow
 (``*RVT*.v`` and ``empty.v``) and without delays. The memories use the
@@ -1278,9 +1300,13 @@ or are empty black boxes. Each model is single-port with registered read
 data. Its contents start unknown, its output is unknown after a write and
 after a cycle without ce_in, and an unknown enable, write enable or address
 makes the whole array unknown. The clock gates (ICGx1 for flops, ICGx4 for
-macro rows) use the models of the flow. Before compiling, the target prints
-the model file of every fakeram7 and ICG cell type that the netlists
-instantiate, and fails if one has none.
+macro rows) use the models of the flow, and so do the tie cells, buffers and
+clock tree cells that the layout adds. The flow writes ``6_final.v`` without
+its physical-only cells (taps, fillers and decaps), and any that a netlist
+still holds take the empty modules of ``empty.v``. Before
+compiling, the target fails if a cell type that the netlists instantiate
+has no model in these files, and prints the model file of every fakeram7,
+ICG and physical cell type.
 
 Every flop and memory word starts unknown and rst_n starts unknown, then is
 held low for four cycles. The testbench ``dv/gls/hrl_gls_tb.sv`` drives the
