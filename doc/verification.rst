@@ -1119,7 +1119,7 @@ Other runs
    * - ``make gls``
      - the cases smoke, record_mix and flow_ring_wrap_short in Icarus on the
        full-size netlist of each build, or on hrl_top over the netlists of
-       its units, see Layout
+       its units or of chosen units and the RTL of the others, see Layout
 
 Layout
 ------
@@ -1329,9 +1329,12 @@ before it. The test prints PASS or FAIL, and the make target fails unless the
 log holds PASS and no FAIL.
 
 On this revision both builds pass on the full-size netlists of ``make synth``
-with no unknown output bit, and hrl_top passes over the synthesized netlists
-of its units. Beats are output beats, cycles count from the start of the run,
-and the times are Icarus run times on this machine with other jobs running.
+and over the synthesized netlists of their units, and build F passes with the
+routed netlist of its ctl unit and the RTL of the others, every run with no
+unknown output bit. On the full-size netlists, flow_ring_wrap_short ran after
+the other two cases, in a run of its own. Beats are output beats, cycles
+count from the start of the run, and the times are Icarus run times on this
+machine with other jobs running.
 
 .. list-table::
    :header-rows: 1
@@ -1346,30 +1349,39 @@ and the times are Icarus run times on this machine with other jobs running.
        68 ICGx4, 2 ICGx1
      - PASS, 61 beats, 2,634 cycles, 96 s
      - PASS, 725 beats, 3,826 cycles, 182 s
-     - PASS, 16,910 beats, 27,604 cycles, 1,690 s
+     - PASS, 16,910 beats, 27,604 cycles, 2,162 s
    * - S, ``1_2_yosys.v`` of ``make synth``
      - 60 macros (28 fakeram7_2048x39, 32 of 128x64), 52 ICGx4, 2 ICGx1
      - PASS, 28 beats, 2,612 cycles, 79 s
      - PASS, 152 beats, 3,622 cycles, 120 s
-     - PASS, 16,620 beats, 27,208 cycles, 1,475 s
+     - PASS, 16,620 beats, 27,208 cycles, 1,954 s
    * - F, hrl_top over ``1_2_yosys.v`` of F_loop, F_ingest, F_emit,
        F_hitbuf and F_ctl
      - as F above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (24
        macros, 8 ICGx4), emit (16, 8) and hitbuf (32, 20)
-     - PASS, 61 beats, 2,634 cycles, 90 s
-     - PASS, 725 beats, 3,826 cycles, 154 s
-     - PASS, 16,910 beats, 27,604 cycles, 1,590 s
+     - PASS, 61 beats, 2,634 cycles, 116 s
+     - PASS, 725 beats, 3,826 cycles, 194 s
+     - PASS, 16,910 beats, 27,604 cycles, 1,953 s
    * - S, hrl_top over ``1_2_yosys.v`` of S_loop, S_ingest, S_emit and
        S_ctl
      - as S above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (16
        macros, 16 ICGx4) and emit (12, 4)
-     - PASS, 28 beats, 2,612 cycles, 73 s
-     - PASS, 152 beats, 3,622 cycles, 131 s
-     - PASS, 16,620 beats, 27,208 cycles, 1,234 s
+     - PASS, 28 beats, 2,612 cycles, 98 s
+     - PASS, 152 beats, 3,622 cycles, 154 s
+     - PASS, 16,620 beats, 27,208 cycles, 1,768 s
+   * - F, hrl_top over ``6_final.v`` of F_ctl (layout on 204c6bb) and the
+       RTL of the other units
+     - none in ctl (4,226 cells with its clock tree and tie cells), the RTL
+       units as F above
+     - PASS, 61 beats, 2,634 cycles, 21 s
+     - PASS, 725 beats, 3,826 cycles, 29 s
+     - PASS, 16,910 beats, 27,604 cycles, 367 s
 
-No routed netlist has been run (``GLS_STAGE=final``), because no unit is
-routed. flow_ring_wrap_short takes 25 to 30 minutes of Icarus time a build,
-close to 90% of the run, so ``make gls`` takes about an hour for both builds.
+No other unit was routed in time for this run, so the routed loop of F, the
+units of S and the block with every unit routed (``GLS_STAGE=final`` for
+every unit) have not been run. On the netlists of every unit,
+flow_ring_wrap_short takes 29 to 36 minutes of Icarus time a build, close to
+90% of the run, so ``make gls`` takes over an hour for both builds.
 
 The test was shown to fail on faults forced onto the output ports of the F
 netlist of ``make synth`` by a second top module, in throwaway runs of smoke.

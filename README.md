@@ -140,8 +140,9 @@ was run on.
 | power, S, slow corner, 480 MHz | on 451af40 as for F: 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
 | layout, every other unit of F and S | not run | as for the loop | `make pnr` |
-| gate-level test from X, full-size netlists of `make synth` | On this revision, smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. On revision 1159b63, before the walk, commit, ctl and emit changes of this revision, flow_ring_wrap_short also passed (16,910 output beats in F, 16,620 in S), and it was not rerun. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
-| gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 27 minutes in F, 21 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test). The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S. On the same revision 1159b63 as the row above | PASS | `make gls GLS_STAGE=unit_synth` |
+| gate-level test from X, full-size netlists of `make synth` | On this revision, smoke, record_mix and flow_ring_wrap_short PASS in both builds (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short ran after the other two, in a run of its own. It takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 36 and 33 minutes of Icarus with other jobs running, so make gls takes over an hour. Five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
+| gate-level test from X, hrl_top over the synthesized netlists of its units | On this revision, F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it now holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
+| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed netlist of layout run F_ctl (run on 204c6bb, with the RTL of this revision) and the other units from RTL: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as above (flow_ring_wrap_short 6 minutes). No other unit was routed in time for this run, so no run with the routed loop of F, with a routed unit of S or with every unit routed (`make gls GLS_STAGE=final`) has been made. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output over frames 10 to 209 as the
@@ -326,20 +327,21 @@ must stay below 40,000.
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
   caught by the testbench.
-- No routed netlist has been simulated (`make gls GLS_STAGE=final`), because
-  no unit is routed. The gate-level test has run on the full-size netlists of
-  `make synth` and on the RTL of hrl_top over the synthesized netlists of its
-  units. On this revision only smoke and record_mix ran, on the full-size
-  netlists. flow_ring_wrap_short and the unit netlists ran on revision
-  1159b63, before the walk, commit, ctl and emit changes of this revision. The ctl adapter was changed for the synchronizer
-  in ctl and has not been run since. It runs without delays, so it checks the function of the netlists
-  from unknown state and not their timing. The units ingest, loop, emit and
-  ctl run under hand-written adapters in `dv/gls`, because Icarus passes no
-  parameter to a netlist module and cannot connect the unpacked
-  store_cell_rdata array to its flat netlist port. In flow_ring_wrap_short no
-  cluster's ID stack entries straddle the end of the ring (stack_wrap_cover of
-  the order checker is not reached in it), so at gate level that corner is not
-  covered.
+- Of the routed netlists only that of the ctl unit of F has been simulated
+  (`make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl`), with the other units
+  from RTL. No other unit was routed in time, so the routed loop, the units
+  of S and the block with every unit routed have not been run. The RTL units
+  of such a run are elaborated by Yosys and written out as Verilog, because
+  Icarus cannot compile the RTL, so an unknown select there gives an unknown
+  result where an RTL simulator would take one branch. The gate-level test
+  runs without delays, so it checks the function of the netlists from
+  unknown state and not their timing, and the clock tree of a routed unit
+  adds no skew. The units ingest, loop, emit and ctl run under hand-written
+  adapters in `dv/gls`, because Icarus passes no parameter to a netlist
+  module and cannot connect the unpacked store_cell_rdata array to its flat
+  netlist port. In flow_ring_wrap_short no cluster's ID stack entries
+  straddle the end of the ring (stack_wrap_cover of the order checker is not
+  reached in it), so at gate level that corner is not covered.
 - STATUS.CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE are specified by windows at
   the ports in which they may read 1, because fill, scrub and walk can run
   any number of cycles ahead of a frame's output. No cycle in which they
