@@ -1329,8 +1329,8 @@ before it. The test prints PASS or FAIL, and the make target fails unless the
 log holds PASS and no FAIL.
 
 On this revision both builds pass on the full-size netlists of ``make synth``
-and over the synthesized netlists of their units, and build F passes with the
-routed netlist of its ctl unit and the RTL of the others, every run with no
+and over the synthesized netlists of their units, and both pass with the
+routed netlist of their ctl unit and the RTL of the others, every run with no
 unknown output bit. On the full-size netlists, flow_ring_wrap_short ran after
 the other two cases, in a run of its own. Beats are output beats, cycles
 count from the start of the run, and the times are Icarus run times on this
@@ -1376,9 +1376,22 @@ machine with other jobs running.
      - PASS, 61 beats, 2,634 cycles, 21 s
      - PASS, 725 beats, 3,826 cycles, 29 s
      - PASS, 16,910 beats, 27,604 cycles, 367 s
+   * - F, as above with F_ctl laid out again on 143df88, hold repaired to a
+       20 ps margin
+     - none in ctl (4,312 cells)
+     - PASS, 61 beats, 2,634 cycles, 11 s
+     - PASS, 725 beats, 3,826 cycles, 21 s
+     - PASS, 16,910 beats, 27,604 cycles, 357 s
+   * - S, hrl_top over ``6_final.v`` of S_ctl (layout on 143df88) and the
+       RTL of the other units
+     - none in ctl (4,384 cells), the RTL units as S above
+     - PASS, 28 beats, 2,612 cycles, 12 s
+     - PASS, 152 beats, 3,622 cycles, 19 s
+     - PASS, 16,620 beats, 27,208 cycles, 335 s
 
-No other unit was routed in time for this run, so the routed loop of F, the
-units of S and the block with every unit routed (``GLS_STAGE=final`` for
+The ctl RTL of 143df88 is that of this revision. No other unit was routed in
+time for this run, so the routed loop of F, the loop and ctl together, the
+other units and the block with every unit routed (``GLS_STAGE=final`` for
 every unit) have not been run. On the netlists of every unit,
 flow_ring_wrap_short takes 29 to 36 minutes of Icarus time a build, close to
 90% of the run, so ``make gls`` takes over an hour for both builds.

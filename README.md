@@ -142,7 +142,7 @@ was run on.
 | layout, every other unit of F and S | not run | as for the loop | `make pnr` |
 | gate-level test from X, full-size netlists of `make synth` | On this revision, smoke, record_mix and flow_ring_wrap_short PASS in both builds (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short ran after the other two, in a run of its own. It takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 36 and 33 minutes of Icarus with other jobs running, so make gls takes over an hour. Five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
 | gate-level test from X, hrl_top over the synthesized netlists of its units | On this revision, F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it now holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
-| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed netlist of layout run F_ctl (run on 204c6bb, with the RTL of this revision) and the other units from RTL: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as above (flow_ring_wrap_short 6 minutes). No other unit was routed in time for this run, so no run with the routed loop of F, with a routed unit of S or with every unit routed (`make gls GLS_STAGE=final`) has been made. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl` |
+| gate-level test from X, hrl_top with routed units and the RTL of the others | The routed ctl of each build with the other units from RTL: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as above. In F with layout run F_ctl of 204c6bb and again with F_ctl laid out on 143df88 with hold repaired to a 20 ps margin, in S with S_ctl of 143df88 (flow_ring_wrap_short 6 minutes). The ctl RTL of both revisions is that of this revision. The loop of F was still routing and no other unit was routed in time, so no run with the routed loop, with the loop and ctl together, with another routed unit or with every unit routed (`make gls GLS_STAGE=final`) has been made. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output over frames 10 to 209 as the
@@ -327,10 +327,11 @@ must stay below 40,000.
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
   caught by the testbench.
-- Of the routed netlists only that of the ctl unit of F has been simulated
-  (`make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl`), with the other units
-  from RTL. No other unit was routed in time, so the routed loop, the units
-  of S and the block with every unit routed have not been run. The RTL units
+- Of the routed netlists only those of the ctl units of F and S have been
+  simulated (`make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl`), with the
+  other units from RTL. No other unit was routed in time, so the routed loop
+  of F, the loop and ctl together, the other units and the block with every
+  unit routed have not been run. The RTL units
   of such a run are elaborated by Yosys and written out as Verilog, because
   Icarus cannot compile the RTL, so an unknown select there gives an unknown
   result where an RTL simulator would take one branch. The gate-level test
