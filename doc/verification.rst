@@ -1259,12 +1259,12 @@ place.
 ``GLS_NETLIST_UNITS`` names the units that take the netlist of the stage
 (``GLS_NETLIST_UNITS="ctl loop"``), and the other units run from their RTL,
 so that each unit can be run as soon as its layout is done. By default every
-unit of the build takes its netlist. A name that is not a unit of the build
-fails the target, and such a run writes to a folder of its own
-(``build/gls/final_ctl_loop/<build>``). A named unit whose netlist is missing
-fails the target with the make target that makes it. A layout run keeps the
-checksums of its unit's RTL files and config, and its netlist fails if one of
-them differs from this work folder. Any other netlist fails if an RTL file
+unit of the build takes its netlist. A run with a chosen set writes to a
+folder of its own (``build/gls/final_ctl_loop/<build>``). A name that is not
+a unit of the build fails the target, and so does a named unit whose netlist
+is missing, with the make target that makes it. A layout run keeps the
+checksums of its unit's input files, and its netlist fails if one of them
+differs from this work folder. Any other netlist fails if an RTL file
 of the build is newer. Before compiling, the target prints the revision of
 each layout run that it reads.
 

@@ -106,7 +106,7 @@ gls-F gls-S: gls-%:
 	  if [ -n "$$run" ] && [ -s $$sums ]; then \
 	    echo "gls $*: $$netlist of revision $$(cat $(GLS_PNR_ROOT)/$$run/revision.txt)"; \
 	    sha256sum --quiet -c $$sums > /dev/null 2>&1 || \
-	      { echo "gls $*: the RTL or config of $$run has changed since its run, run make -C syn $$target"; status=1; }; \
+	      { echo "gls $*: the inputs of $$run have changed since its run, run make -C syn $$target"; status=1; }; \
 	    continue; \
 	  fi; \
 	  stale=$$(find $(call gls_rtl,$*) -newer $$netlist | head -n 1); \
