@@ -1434,7 +1434,7 @@ Other runs
    * - ``make gls``
      - the cases smoke, record_mix and flow_ring_wrap_short in Icarus on the
        full-size netlist of each build, or on hrl_top over the netlists of
-       its units, see Layout
+       its units or of chosen units and the RTL of the others, see Layout
 
 Layout
 ------
@@ -1572,15 +1572,36 @@ another work folder is named for its build with ``GLS_NETLIST_F`` or
 fails if an RTL file is newer. ``GLS_CASES`` replaces the list of cases. The
 logs are written to ``build/gls/<stage>/<build>``.
 
-``GLS_STAGE=final`` runs hrl_top with the routed netlist of every unit of the
-build (``6_final.v`` of each layout run ``<build>_<unit>``, made by ``make -C
+``GLS_STAGE=final`` runs hrl_top with the routed netlist of each unit of the
+build (``6_final.v`` of the layout run ``<build>_<unit>``, made by ``make -C
 syn pnr-<build>_<unit>``) in place of that unit's RTL. ``GLS_STAGE=unit_synth``
 does the same with the synthesized netlist of each run (``1_2_yosys.v``, made
 by ``make -C syn pnr-synth-<build>_<unit>``, which stops the flow at the
-netlist). hrl_top and hrl_pkg stay RTL. A unit netlist that is
-missing or older than the RTL fails the target with the make target that
-makes it. ``GLS_PNR_ROOT`` points at the ``build/pnr`` folder of another work
-folder.
+netlist). hrl_top and hrl_pkg stay RTL. ``GLS_PNR_ROOT`` points at the
+``build/pnr`` folder of another work folder, whose netlists are read in
+place.
+
+``GLS_NETLIST_UNITS`` names the units that take the netlist of the stage
+(``GLS_NETLIST_UNITS="ctl loop"``), and the other units run from their RTL,
+so that each unit can be run as soon as its layout is done. By default every
+unit of the build takes its netlist. A run with a chosen set writes to a
+folder of its own (``build/gls/final_ctl_loop/<build>``). A name that is not
+a unit of the build fails the target, and so does a named unit whose netlist
+is missing, with the make target that makes it. A layout run keeps the
+checksums of its unit's input files, and its netlist fails if one of them
+differs from this work folder. Any other netlist fails if an RTL file
+of the build is newer. Before compiling, the target prints the revision of
+each layout run that it reads.
+
+Icarus cannot compile the RTL of the units, because it has no type
+parameters (hrl_emit_fifo) and rejects the package functions that size
+hrl_ram_sp. A unit that runs from RTL is therefore elaborated by Yosys
+(read_slang with SYNTHESIS defined, then proc and flatten, with no
+optimization or mapping) and written out as Verilog. Its RAMs and clock gates
+are then the fakeram7 macros and ICG cells of the netlists, and every flop
+starts unknown. Note that proc turns the branches of the RTL into
+multiplexers, so an unknown select gives an unknown result where an RTL
+simulator would take one branch.
 
 Synthesis keeps the port names of a unit. A packed struct port becomes a
 vector of the same name and width, and the unpacked array port
@@ -1589,11 +1610,12 @@ with element [0][0] in the top bits. Icarus connects the packed structs of
 hrl_top to these vectors by name, but it fails on the BUILD parameter that
 hrl_top gives to a netlist module, and it cannot connect an unpacked array to
 a vector. Each unit that takes BUILD (ingest, loop, emit and ctl) therefore
-runs under a hand-written adapter in ``dv/gls`` (``hrl_<unit>_adapter.sv``).
+runs under a hand-written adapter in ``dv/gls`` (``hrl_<unit>_adapter.sv``),
+from a netlist or from RTL alike.
 The adapter has the unit's name, parameters and ports and instantiates the
-netlist, which the target reads from a copy with the module renamed to
-``hrl_<unit>_netlist``. The netlist of hrl_hitbuf is read as it is. The target
-fails if Icarus reports a port connected with the wrong width.
+unit, which the target reads from a copy with the module renamed to
+``hrl_<unit>_netlist``. hrl_hitbuf is read from a copy under its own name.
+The target fails if Icarus reports a port connected with the wrong width.
 
 The netlist runs in Icarus Verilog with the ASAP7 cell models of the flow
 (``*RVT*.v`` and ``empty.v``) and without delays. The memories use the
@@ -1603,9 +1625,13 @@ or are empty black boxes. Each model is single-port with registered read
 data. Its contents start unknown, its output is unknown after a write and
 after a cycle without ce_in, and an unknown enable, write enable or address
 makes the whole array unknown. The clock gates (ICGx1 for flops, ICGx4 for
-macro rows) use the models of the flow. Before compiling, the target prints
-the model file of every fakeram7 and ICG cell type that the netlists
-instantiate, and fails if one has none.
+macro rows) use the models of the flow, and so do the tie cells, buffers and
+clock tree cells that the layout adds. The flow writes ``6_final.v`` without
+its physical-only cells (taps, fillers and decaps), and any that a netlist
+still holds take the empty modules of ``empty.v``. Before
+compiling, the target fails if a cell type that the netlists instantiate
+has no model in these files, and prints the model file of every fakeram7,
+ICG and physical cell type.
 
 Every flop and memory word starts unknown and rst_n starts unknown, then is
 held low for four cycles. The testbench ``dv/gls/hrl_gls_tb.sv`` drives the
@@ -1628,9 +1654,12 @@ before it. The test prints PASS or FAIL, and the make target fails unless the
 log holds PASS and no FAIL.
 
 On this revision both builds pass on the full-size netlists of ``make synth``
-with no unknown output bit, and hrl_top passes over the synthesized netlists
-of its units. Beats are output beats, cycles count from the start of the run,
-and the times are Icarus run times on this machine with other jobs running.
+and over the synthesized netlists of their units, and both pass with the
+routed netlist of their ctl unit and the RTL of the others, every run with no
+unknown output bit. On the full-size netlists, flow_ring_wrap_short ran after
+the other two cases, in a run of its own. Beats are output beats, cycles
+count from the start of the run, and the times are Icarus run times on this
+machine with other jobs running.
 
 .. list-table::
    :header-rows: 1
@@ -1645,30 +1674,52 @@ and the times are Icarus run times on this machine with other jobs running.
        68 ICGx4, 2 ICGx1
      - PASS, 61 beats, 2,634 cycles, 96 s
      - PASS, 725 beats, 3,826 cycles, 182 s
-     - PASS, 16,910 beats, 27,604 cycles, 1,690 s
+     - PASS, 16,910 beats, 27,604 cycles, 2,162 s
    * - S, ``1_2_yosys.v`` of ``make synth``
      - 60 macros (28 fakeram7_2048x39, 32 of 128x64), 52 ICGx4, 2 ICGx1
      - PASS, 28 beats, 2,612 cycles, 79 s
      - PASS, 152 beats, 3,622 cycles, 120 s
-     - PASS, 16,620 beats, 27,208 cycles, 1,475 s
+     - PASS, 16,620 beats, 27,208 cycles, 1,954 s
    * - F, hrl_top over ``1_2_yosys.v`` of F_loop, F_ingest, F_emit,
        F_hitbuf and F_ctl
      - as F above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (24
        macros, 8 ICGx4), emit (16, 8) and hitbuf (32, 20)
-     - PASS, 61 beats, 2,634 cycles, 90 s
-     - PASS, 725 beats, 3,826 cycles, 154 s
-     - PASS, 16,910 beats, 27,604 cycles, 1,590 s
+     - PASS, 61 beats, 2,634 cycles, 116 s
+     - PASS, 725 beats, 3,826 cycles, 194 s
+     - PASS, 16,910 beats, 27,604 cycles, 1,953 s
    * - S, hrl_top over ``1_2_yosys.v`` of S_loop, S_ingest, S_emit and
        S_ctl
      - as S above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (16
        macros, 16 ICGx4) and emit (12, 4)
-     - PASS, 28 beats, 2,612 cycles, 73 s
-     - PASS, 152 beats, 3,622 cycles, 131 s
-     - PASS, 16,620 beats, 27,208 cycles, 1,234 s
+     - PASS, 28 beats, 2,612 cycles, 98 s
+     - PASS, 152 beats, 3,622 cycles, 154 s
+     - PASS, 16,620 beats, 27,208 cycles, 1,768 s
+   * - F, hrl_top over ``6_final.v`` of F_ctl (layout on 204c6bb) and the
+       RTL of the other units
+     - none in ctl (4,226 cells with its clock tree and tie cells), the RTL
+       units as F above
+     - PASS, 61 beats, 2,634 cycles, 21 s
+     - PASS, 725 beats, 3,826 cycles, 29 s
+     - PASS, 16,910 beats, 27,604 cycles, 367 s
+   * - F, as above with F_ctl laid out again on 143df88, hold repaired to a
+       20 ps margin
+     - none in ctl (4,312 cells)
+     - PASS, 61 beats, 2,634 cycles, 11 s
+     - PASS, 725 beats, 3,826 cycles, 21 s
+     - PASS, 16,910 beats, 27,604 cycles, 357 s
+   * - S, hrl_top over ``6_final.v`` of S_ctl (layout on 143df88) and the
+       RTL of the other units
+     - none in ctl (4,384 cells), the RTL units as S above
+     - PASS, 28 beats, 2,612 cycles, 12 s
+     - PASS, 152 beats, 3,622 cycles, 19 s
+     - PASS, 16,620 beats, 27,208 cycles, 335 s
 
-No routed netlist has been run (``GLS_STAGE=final``), because no unit is
-routed. flow_ring_wrap_short takes 25 to 30 minutes of Icarus time a build,
-close to 90% of the run, so ``make gls`` takes about an hour for both builds.
+The ctl RTL of 143df88 is that of this revision. No other unit was routed in
+time for this run, so the routed loop of F, the loop and ctl together, the
+other units and the block with every unit routed (``GLS_STAGE=final`` for
+every unit) have not been run. On the netlists of every unit,
+flow_ring_wrap_short takes 29 to 36 minutes of Icarus time a build, close to
+90% of the run, so ``make gls`` takes over an hour for both builds.
 
 The test was shown to fail on faults forced onto the output ports of the F
 netlist of ``make synth`` by a second top module, in throwaway runs of smoke.
