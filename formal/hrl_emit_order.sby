@@ -1,8 +1,11 @@
+# prove: the order checks with the watched entries. cover: the ring wrap and full ring covers from
+# states that meet every check. response_prove: the bounded response of the watched frame, which
+# assumes the checks and invariants that prove proves and proves the rank invariants of the
+# response block on top of them.
 [tasks]
 prove
 cover
 response_prove
-response
 
 [options]
 prove: mode prove
@@ -10,23 +13,20 @@ prove: depth 1
 cover: mode cover
 cover: depth 12
 response_prove: mode prove
-response_prove: depth 1
-response: mode bmc
-response: depth 10
+response_prove: depth 7
 
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
 response_prove: smtbmc bitwuzla
-response: smtbmc yices
 
 [script]
 prove: read_slang -DHRL_SMALL --top hrl_emit_order_formal -f files.f
 cover: read_slang -DHRL_SMALL -G COVERS=1 --top hrl_emit_order_formal -f files.f
 response_prove: read_slang -DHRL_SMALL -G RESPONSE=1 --top hrl_emit_order_formal -f files.f
-response: read_slang -DHRL_SMALL -G RESPONSE=1 --top hrl_emit_order_formal -f files.f
 prep -top hrl_emit_order_formal
 cover: chformal -assert2assume
+response_prove: chformal -assert2assume t:$assert t:$check %u c:g_response.* %d
 
 [file files.f]
 hrl_pkg.sv

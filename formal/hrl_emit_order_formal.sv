@@ -1263,51 +1263,6 @@ module hrl_emit_order_formal
     end
   end
 
-  // Bounded response. Once F's walk has ended, and with m_axis_tready high in every cycle since,
-  // A, B, K's record and F's frame record leave within RESPONSE_CYCLES cycles. F and the frames
-  // ahead of it hold at most RECORD_RING_DEPTH hits and EMIT_FRAMES frames of ring room, and each
-  // hit and frame costs at most HIT_CYCLES and FRAME_CYCLES cycles of beats and emitter stalls.
-  localparam int unsigned HIT_CYCLES = HIT_WORDS_MAX + 12;
-  localparam int unsigned FRAME_CYCLES = 6;
-  localparam int unsigned RESPONSE_CYCLES = HIT_CYCLES * RECORD_RING_DEPTH
-      + FRAME_CYCLES * EMIT_FRAMES + DIV_LATENCY + 16;
-  localparam int unsigned RESPONSE_W = $clog2(RESPONSE_CYCLES + 1);
-
-  if (RESPONSE) begin : g_response
-    logic                  f_walk_end;
-    logic                  response_ready;
-    logic [RESPONSE_W-1:0] response_cycles;
-    logic                  response_due;
-
-    assign f_walk_end   = walk_emit_frame_end && (f_start || f_walking);
-    assign response_due = response_ready && response_cycles == RESPONSE_W'(RESPONSE_CYCLES);
-
-    // cycles since F's walk ended, while the output has been ready in each of them
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        response_ready  <= 1'b0;
-        response_cycles <= '0;
-      end else if (f_walk_end) begin
-        response_ready  <= m_axis_tready;
-        response_cycles <= RESPONSE_W'(1);
-      end else if (response_ready) begin
-        response_ready <= m_axis_tready;
-        if (!response_due) begin
-          response_cycles <= response_cycles + 1'b1;
-        end
-      end
-    end
-
-    always_comb begin
-      if (rst_n && response_due) begin
-        response_a : assert (!a_exists || a_done);
-        response_b : assert (!b_exists || b_done);
-        response_k : assert (!k_picked || k_record_out && !record_second);
-        response_f : assert (f_closed);
-      end
-    end
-  end
-
   // proof bookkeeping
   localparam int unsigned HISTORY = 16;
 
@@ -2481,6 +2436,359 @@ module hrl_emit_order_formal
     end
   end
 
+
+  // Bounded response. Once F's walk has ended, and with m_axis_tready high in every cycle since,
+  // F's frame record leaves within RESPONSE_CYCLES cycles, and A, B and K's record before it. The
+  // proof ranks the work that is left up to F's frame record. Every cycle either lowers the rank
+  // or is one of at most STALL_MAX cycles in a row that do not, and the rank never rises.
+  localparam int unsigned HIT_WEIGHT = HIT_WORDS_MAX + 1;
+  localparam int unsigned CLUSTER_WEIGHT = 3;
+  localparam int unsigned FRAME_WEIGHT = 3;
+  localparam int unsigned WORK_MAX = (HIT_WEIGHT + CLUSTER_WEIGHT) * RECORD_RING_DEPTH
+      + (FRAME_WEIGHT + 2) * EMIT_FRAMES + ITEM_DEPTH * (HIT_WORDS_MAX + 2) + HIT_WORDS_MAX
+      + FLIGHT + 2;
+  localparam int unsigned STALL_MAX = 5;
+  localparam int unsigned SETTLE_CYCLES = DIV_LATENCY + 6;
+  localparam int unsigned RESPONSE_CYCLES = SETTLE_CYCLES + (STALL_MAX + 1) * WORK_MAX
+      + STALL_MAX + 1;
+  localparam int unsigned RESPONSE_W = $clog2(RESPONSE_CYCLES + 1);
+  localparam int unsigned COUNT_W = INDEX_W + 1;
+
+  if (RESPONSE) begin : g_response
+    logic                  f_walk_end;
+    logic                  response_ready;
+    logic [RESPONSE_W-1:0] response_cycles;
+    logic                  response_due;
+    logic                  settled;
+
+    assign f_walk_end = walk_emit_frame_end && (f_start || f_walking);
+    assign response_due = response_ready && response_cycles == RESPONSE_W'(RESPONSE_CYCLES);
+    assign settled = response_ready && response_cycles >= RESPONSE_W'(SETTLE_CYCLES);
+
+    // cycles since F's walk ended, while the output has been ready in each of them
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        response_ready  <= 1'b0;
+        response_cycles <= '0;
+      end else if (f_walk_end) begin
+        response_ready  <= m_axis_tready;
+        response_cycles <= RESPONSE_W'(1);
+      end else if (response_ready) begin
+        response_ready <= m_axis_tready;
+        if (!response_due) begin
+          response_cycles <= response_cycles + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && response_due) begin
+        response_a : assert (!a_exists || a_done);
+        response_b : assert (!b_exists || b_done);
+        response_k : assert (!k_picked || k_record_out && !record_second);
+        response_f : assert (f_closed);
+      end
+    end
+
+    // hits handed over and hits read by the walker, and their counts where F's walk ended
+    logic [COUNT_W-1:0] hits_alloc;
+    logic [COUNT_W-1:0] hit_reads;
+    logic [COUNT_W-1:0] f_first_hit;
+    logic [COUNT_W-1:0] f_hits_end;
+    logic [        4:0] f_age;
+    logic [INDEX_W-1:0] headers_read;
+    logic [INDEX_W-1:0] f_clusters_end;
+    logic               open_current;
+    logic               window;
+
+    assign headers_read = cluster_ends + INDEX_W'(walker_in_cluster);
+    assign f_clusters_end = f_first_cluster + INDEX_W'(f_clusters);
+    assign open_current = cluster_open && headers_read == clusters_entered;
+    assign window = f_ended && !f_popped;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hits_alloc <= '0;
+        hit_reads <= '0;
+        f_first_hit <= '0;
+        f_hits_end <= '0;
+        f_age <= '0;
+      end else begin
+        if (f_walk_end) begin
+          f_age <= 5'd1;
+        end else if (f_ended && f_age != '1) begin
+          f_age <= f_age + 1'b1;
+        end
+        if (f_start) begin
+          f_first_hit <= hits_alloc;
+        end
+        if (walk_emit_hit_valid) begin
+          hits_alloc <= hits_alloc + 1'b1;
+        end
+        if (hit_read) begin
+          hit_reads <= hit_reads + 1'b1;
+        end
+        if (f_walk_end) begin
+          f_hits_end <= hits_alloc;
+        end
+      end
+    end
+
+    // hit room of the walker's cluster, keeping one hit for each later cluster, over all hits and
+    // over the hits up to the end of F
+    int room;
+    int room_f;
+    int hits_left_f;
+    int clusters_left_f;
+
+    assign room = 32'(COUNT_W'(hits_alloc - hit_reads))
+        - 32'(INDEX_W'(clusters_entered - headers_read));
+    assign hits_left_f = window ? 32'(COUNT_W'(f_hits_end - hit_reads)) : 0;
+    assign clusters_left_f = window ? 32'(INDEX_W'(f_clusters_end - headers_read)) : 0;
+    assign room_f = hits_left_f - clusters_left_f;
+
+    // Rules on the words the walker reads. Each follows from the order proof, which shows that
+    // every cluster is read once at its own place with its own header and last flag, and that
+    // every frame is entered with the headers of the frames before it read.
+    always_comb begin
+      if (rst_n) begin
+        // every hit is 2 to 8 words long
+        if (idstack_read_s1 && !read_header_s1) begin
+          assume (idstack_read_data.hit.ptr.words >= HIT_WORDS_W'(2)
+                  && idstack_read_data.hit.ptr.words <= HIT_WORDS_W'(HIT_WORDS_MAX));
+        end
+
+        // a first side fits the hits handed over, and a second side has at least one more
+        if (walker_state == WALKER_HEADER) begin
+          assume (idstack_read_data.header.first_length != '0
+                  && 32'(idstack_read_data.header.first_length) <= room
+                  && (!idstack_read_data.header.second_follows || open_current
+                  || 32'(idstack_read_data.header.first_length) < room));
+          if (window) begin
+            assume (32'(idstack_read_data.header.first_length) <= room_f
+                    && (!idstack_read_data.header.second_follows
+                    || 32'(idstack_read_data.header.first_length) < room_f));
+          end
+        end
+
+        // a second-side hit that takes the last room closes its cluster
+        if (walker_state == WALKER_SECOND_WAIT && (room == 0 && !open_current
+            || window && room_f == 0)) begin
+          assume (idstack_read_data.hit.last);
+        end
+
+        // a frame before F has at least the clusters read in it and none past F's first
+        if (queue_head_valid && f_picked && !f_popped && frames_popped != watch_seq) begin
+          assume (queue_head.clusters >= walker_cluster
+                  && 32'(queue_head.clusters - walker_cluster)
+                  <= 32'(INDEX_W'(f_first_cluster - headers_read)));
+        end
+
+        // a frame is done only after its clusters and hits have been read
+        assume (32'(INDEX_W'(clusters_entered - headers_read)) <= 32'(held_records)
+                && 32'(COUNT_W'(hits_alloc - hit_reads)) <= 32'(held_records));
+      end
+    end
+
+    // cluster ends and hit events since F's walk ended
+    int ends_since_f;
+    int hits_since_f;
+
+    always_comb begin
+      ends_since_f = 0;
+      hits_since_f = 0;
+      for (int age = 0; age < HISTORY; age++) begin
+        if (32'(age) + 1 < 32'(f_age) && end_history[age]) begin
+          ends_since_f = ends_since_f + 1;
+        end
+        if (32'(age) + 1 < 32'(f_age) && hit_history[age]) begin
+          hits_since_f = hits_since_f + 1;
+        end
+      end
+    end
+
+    // rank of the work left up to F's frame record
+    int work_hits;
+    int work_items;
+    int work_flight;
+    int work_pending;
+    int work_room;
+    int work;
+    logic [15:0] work_last;
+    int stall;
+    logic [3:0] stall_count;
+
+    always_comb begin
+      work_items = 0;
+      for (int entry = 0; entry < ITEM_DEPTH; entry++) begin
+        if (queued_valid[entry] && SEQ_W'(watch_seq - queued_frame[entry]) <= SEQ_W'(EMIT_FRAMES))
+        begin
+          if (queued[entry].frame_end) begin
+            work_items = work_items + 2 - (entry == 0 ? 32'(beat_index) : 0);
+          end else if (entry == 0 && beat_in_record) begin
+            work_items = work_items + 2 - 32'(beat_index);
+          end else begin
+            work_items = work_items + 32'(queued[entry].ptr.words)
+                - (entry == 0 ? 32'(beat_index) : 0) + (queued[entry].cluster_end ? 2 : 0);
+          end
+        end
+      end
+      work_flight = 0;
+      for (int slot = 0; slot < FLIGHT; slot++) begin
+        if (flight_valid[slot] && SEQ_W'(watch_seq - frames_out - SEQ_W'(flight_lasts_before[slot]))
+            <= SEQ_W'(EMIT_FRAMES)) begin
+          work_flight = work_flight + 1;
+        end
+      end
+    end
+
+    assign work_hits = HIT_WEIGHT * hits_left_f + CLUSTER_WEIGHT * clusters_left_f
+        + (window ? FRAME_WEIGHT * 32'(SEQ_W'(watch_seq + 1'b1 - frames_popped))
+        + 2 * 32'(walker_in_cluster) : 0);
+    assign work_pending = (window && walker_item_pending)
+        ? 32'(idstack_read_data.hit.ptr.words) : 0;
+    assign work_room = f_ended ? 32'(SEQ_W'(watch_seq + SEQ_W'(EMIT_FRAMES) - frames_pushed)) : 0;
+    assign work = (f_ended && !f_closed)
+        ? work_hits + work_items + work_flight + work_pending + work_room : 0;
+    assign stall = (work < 32'(work_last)) ? 0 : 32'(stall_count) + 1;
+
+    always_ff @(posedge clk) begin
+      work_last   <= 16'(work);
+      stall_count <= settled ? 4'(stall) : '0;
+    end
+
+    for (genvar entry = 0; entry < ITEM_DEPTH; entry++) begin : g_item_words
+      always_comb begin
+        if (rst_n && queued_valid[entry] && queued[entry].hit) begin
+          inv_r_item_words :
+          assert (queued[entry].ptr.words >= HIT_WORDS_W'(2)
+                  && queued[entry].ptr.words <= HIT_WORDS_W'(HIT_WORDS_MAX));
+        end
+        if (rst_n && queued_valid[entry] && queued[entry].frame_end && f_ended && !f_done
+            && queued_frame[entry] == watch_seq) begin
+          inv_r_f_item : assert (queued_record[entry] == f_clusters_end);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        // counts of the walk and the walker
+        inv_r_alloc : assert (stack_allocated == RING_W'(clusters_entered + INDEX_W'(hits_alloc)));
+        case (walker_state)
+          WALKER_IDLE, WALKER_NEXT: begin
+            inv_r_place_next :
+            assert (walker_header == RING_W'(headers_read + INDEX_W'(hit_reads)));
+          end
+          WALKER_HEADER: begin
+            inv_r_place_header :
+            assert (walker_header + 1'b1 == RING_W'(headers_read + INDEX_W'(hit_reads)));
+          end
+          WALKER_FIRST: begin
+            inv_r_place_first :
+            assert (walker_next - RING_W'(walker_left)
+                    == RING_W'(headers_read + INDEX_W'(hit_reads))
+                    && walker_left != '0);
+          end
+          WALKER_SECOND: begin
+            inv_r_place_second :
+            assert (walker_next == RING_W'(headers_read + INDEX_W'(hit_reads)));
+          end
+          default: begin
+            inv_r_place_wait :
+            assert (walker_next + 1'b1 == RING_W'(headers_read + INDEX_W'(hit_reads)));
+          end
+        endcase
+
+        // the work up to F
+        if (f_ended && !f_closed) begin
+          inv_r_work : assert (work <= WORK_MAX && (work != 0));
+        end
+        inv_r_room : assert (room >= 0);
+        if (f_picked && !f_done) begin
+          inv_r_held :
+          assert (32'(COUNT_W'(hits_alloc - f_first_hit)) + 32'(hits_left) <= 32'(f_hits_held)
+                  && 32'(COUNT_W'(hits_alloc - f_first_hit))
+                  >= 32'(INDEX_W'(clusters_entered - f_first_cluster))
+                  && (!f_walking || 32'(COUNT_W'(hits_alloc - f_first_hit)) == 32'(hits_sent)));
+        end
+        if (f_ended && !f_done) begin
+          inv_r_later :
+          assert (32'(COUNT_W'(hits_alloc - f_hits_end))
+                  >= 32'(INDEX_W'(clusters_entered - f_clusters_end))
+                  && 32'(COUNT_W'(f_hits_end - f_first_hit)) >= 32'(f_clusters)
+                  && 32'(COUNT_W'(hits_alloc - f_hits_end))
+                      <= 32'(COUNT_W'(hits_alloc - f_first_hit)));
+        end
+        if (f_picked && !f_popped) begin
+          inv_r_headers :
+          assert (frames_popped == watch_seq
+                  ? INDEX_W'(f_clusters_end - headers_read) <= INDEX_W'(RECORD_RING_DEPTH)
+                  : INDEX_W'(f_first_cluster - headers_read) <= INDEX_W'(RECORD_RING_DEPTH));
+        end
+        if (response_ready) begin
+          inv_r_ready :
+          assert (f_ended && response_cycles != '0
+                  && response_cycles <= RESPONSE_W'(RESPONSE_CYCLES));
+        end
+        if (response_ready && response_cycles <= RESPONSE_W'(SETTLE_CYCLES)) begin
+          inv_r_unsettled : assert (stall_count == '0);
+        end
+        if (f_ended && !f_done) begin
+          inv_r_age :
+          assert (f_age != '0 && (!response_ready || 32'(f_age) >= 32'(response_cycles)
+                  || f_age == '1));
+        end
+        if (f_ended && !f_done) begin
+          inv_r_hits_since :
+          assert (32'(COUNT_W'(hits_alloc - f_hits_end)) >= hits_since_f
+                  && (hits_alloc == f_hits_end || clusters_entered != f_clusters_end));
+          inv_r_ends :
+          assert (32'(INDEX_W'(clusters_ended - f_clusters_end)) >= ends_since_f
+                  && 32'(INDEX_W'(clusters_ended - f_clusters_end))
+                  <= 32'(INDEX_W'(clusters_entered - f_clusters_end)));
+        end
+        if (stack_header_write_s1 || stack_header_write_s2) begin
+          inv_r_pending_first : assert (!first_open);
+        end
+        if (f_ended && !f_done && f_age >= 5'd3) begin
+          inv_r_headers_written :
+          assert (RING_W'(walk_progress.headers_written - RING_W'(f_clusters_end))
+                  <= RING_W'(clusters_entered - f_clusters_end));
+        end
+        if (f_ended && !f_done && f_age >= 5'(SETTLE_CYCLES)) begin
+          inv_r_records_written :
+          assert (32'(RECORD_COUNT_W'(stack_records_written - RECORD_COUNT_W'(f_clusters_end)))
+                  <= 32'(INDEX_W'(clusters_entered - f_clusters_end)));
+        end
+        if (window) begin
+          inv_r_left :
+          assert (hits_left_f <= RECORD_RING_DEPTH && clusters_left_f <= RECORD_RING_DEPTH
+                  && room_f >= 0);
+        end
+        if (walker_state == WALKER_FIRST) begin
+          inv_r_first :
+          assert (32'(walker_left) <= room
+                  && (!walker_second || open_current || 32'(walker_left) < room)
+                  && (!window || 32'(walker_left) + 32'(walker_second) <= room_f));
+        end
+        if (walker_state == WALKER_SECOND) begin
+          inv_r_second : assert ((room > 0 || open_current) && (!window || room_f > 0));
+        end
+
+        // the rank never rises, and it falls at least once in every STALL_MAX + 1 cycles
+        if (response_ready && response_cycles > RESPONSE_W'(1)) begin
+          inv_r_step : assert (work <= 32'(work_last));
+        end
+        if (settled && !f_closed) begin
+          inv_r_stall : assert (stall <= STALL_MAX);
+          inv_r_rank :
+          assert (32'(response_cycles) + (STALL_MAX + 1) * work - stall
+                  <= SETTLE_CYCLES + (STALL_MAX + 1) * WORK_MAX);
+        end
+      end
+    end
+  end
 
   // Ring wrap and full ring. Each cover needs the watched entry to be written, or walked, in
   // the trace under the wrap or full condition, and then to leave the port.

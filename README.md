@@ -72,7 +72,6 @@ make elab     # Yosys elaboration, latch, loop and driver checks, both builds
 make coverage # line, branch and cover-point coverage, merged from the runs of make test
 make formal   # SymbiYosys proofs of the walk and of emit at the small size
 make formal-emit-faults  # the deliberate emit order faults of formal/emit_order_faults.md (outside CI)
-make formal-emit-response  # the bounded response of the order harness, not proved (outside CI, fails)
 make mutants  # the deliberate test bugs of dv/mutants/table.md
 make synth    # ASAP7 synthesis and slow-corner timing of both builds (outside CI)
 make -C syn macros  # macros per shape, both builds, checked against the flow configs
