@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Apply each fault of emit_order_faults.md to a copy of rtl/, run the order proof on that copy and
 the emit unit testbench with the order checker. The rows of a fault share its id. A fault that
-breaks the response is caught by the checker's response assertion, because the order proof is a
-safety proof."""
+breaks the response, which the order proof cannot see, also gets the response proof, and it is
+caught by that proof and the checker's response assertion."""
 
 import argparse
 import re
@@ -58,11 +58,12 @@ def prepare(work, fault):
     return None
 
 
-def prove(work):
-    """Order proof as make formal runs it. Returns the result and the failed assertions."""
-    log = work / "order_prove.log"
+def prove(work, task):
+    """A task of the order harness as make formal runs it. Returns the result and the failed
+    assertions."""
+    log = work / f"order_{task}.log"
     with log.open("w") as out:
-        subprocess.run(["sby", "-f", "-d", str(work / "order_prove"), "hrl_emit_order.sby", "prove"],
+        subprocess.run(["sby", "-f", "-d", str(work / f"order_{task}"), "hrl_emit_order.sby", task],
                        cwd=work / "formal", stdout=out, stderr=subprocess.STDOUT)
     text = log.read_text()
     status = re.search(r"DONE \(([A-Z]+)", text)
@@ -109,14 +110,20 @@ def main():
             status = 1
             continue
 
-        # An order fault is caught only if the proof does not pass and the order checker fails in
-        # simulation, a response fault only if the response assertion fails there.
+        # An order fault is caught only if the order proof does not pass and the order checker
+        # fails in simulation, a response fault only if the response proof does not pass and the
+        # response assertion fails in simulation.
         response = fault["breaks"] == "response"
-        result, failed = prove(work)
+        result, failed = prove(work, "prove")
+        text = f"order proof {result}" + (f" ({', '.join(failed)})" if failed else "")
+        caught = result != "PASS"
+        if response:
+            result, failed = prove(work, "response_prove")
+            text += f", response proof {result}" + (f" ({', '.join(failed)})" if failed else "")
+            caught = result != "PASS"
         unit, message = simulate(work, r"\d+ ready cycles after" if response else "")
-        caught = (response or result != "PASS") and unit == "FAIL" and message is not None
-        print(f"{fault['id']} {fault['breaks']}: {'caught' if caught else 'NOT CAUGHT'}, "
-              f"proof {result}" + (f" ({', '.join(failed)})" if failed else "")
+        caught = caught and unit == "FAIL" and message is not None
+        print(f"{fault['id']} {fault['breaks']}: {'caught' if caught else 'NOT CAUGHT'}, {text}"
               + f", unit testbench {unit}" + (f" ({message[:160]})" if message else ""))
         if not caught:
             status = 1

@@ -3,10 +3,11 @@
 Every fault is a deliberate change of one or two lines in the emit RTL. A fault of two lines has a
 row for each line under the same id. `make formal-emit-faults` applies each fault to its own copy
 of `rtl/` and runs the order proof and the emit unit testbench there. A fault that breaks order is
-caught only if the proof does not pass and the order checker fails in the testbench. E5 stops
+caught only if the order proof does not pass and the order checker fails in the testbench. E5 stops
 every ID stack read of a hit at slot 0, so emission stalls at the first ring wrap that puts a hit
-there. The order proof is a safety proof and passes on it, so E5 is caught only if the order
-checker's response_in_time assertion fails in the testbench.
+there. The order proof is a safety proof and passes on it, so for E5 the response proof also runs,
+and E5 is caught only if the response proof does not pass and the order checker's response_in_time
+assertion fails in the testbench.
 
 | id | file:line | old text | new text | breaks |
 |---|---|---|---|---|
