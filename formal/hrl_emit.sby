@@ -34,6 +34,7 @@ prep -top hrl_emit_formal
 [file files.f]
 hrl_pkg.sv
 hrl_emit_pkg.sv
+hrl_emit_formal_pkg.sv
 hrl_emit_ram.sv
 hrl_emit_fifo.sv
 hrl_emit_div_free.sv
@@ -43,11 +44,13 @@ hrl_emit_read.sv
 hrl_emit_axis.sv
 hrl_emit.sv
 hrl_emit_walk_env.sv
+hrl_emit_bench.sv
 hrl_emit_formal.sv
 
 [files]
 ../rtl/hrl_pkg.sv
 ../rtl/hrl_emit_pkg.sv
+hrl_emit_formal_pkg.sv
 hrl_emit_ram.sv
 ../rtl/hrl_emit_fifo.sv
 hrl_emit_div_free.sv
@@ -57,4 +60,5 @@ hrl_emit_div_free.sv
 ../rtl/hrl_emit_axis.sv
 ../rtl/hrl_emit.sv
 hrl_emit_walk_env.sv
+hrl_emit_bench.sv
 hrl_emit_formal.sv

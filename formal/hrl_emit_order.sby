@@ -31,6 +31,7 @@ response_prove: chformal -assert2assume t:$assert t:$check %u c:g_response.* %d
 [file files.f]
 hrl_pkg.sv
 hrl_emit_pkg.sv
+hrl_emit_formal_pkg.sv
 hrl_emit_ram_free.sv
 hrl_emit_fifo.sv
 hrl_emit_div_free.sv
@@ -40,11 +41,13 @@ hrl_emit_read.sv
 hrl_emit_axis.sv
 hrl_emit.sv
 hrl_emit_walk_env.sv
+hrl_emit_bench.sv
 hrl_emit_order_formal.sv
 
 [files]
 ../rtl/hrl_pkg.sv
 ../rtl/hrl_emit_pkg.sv
+hrl_emit_formal_pkg.sv
 hrl_emit_ram_free.sv
 ../rtl/hrl_emit_fifo.sv
 hrl_emit_div_free.sv
@@ -54,4 +57,5 @@ hrl_emit_div_free.sv
 ../rtl/hrl_emit_axis.sv
 ../rtl/hrl_emit.sv
 hrl_emit_walk_env.sv
+hrl_emit_bench.sv
 hrl_emit_order_formal.sv

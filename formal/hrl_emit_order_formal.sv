@@ -1,6 +1,7 @@
 module hrl_emit_order_formal
   import hrl_pkg::*;
   import hrl_emit_pkg::*;
+  import hrl_emit_formal_pkg::*;
 #(
     // The covers start from any state that meets every check, which the cover task assumes,
     // instead of from reset.
@@ -8,34 +9,17 @@ module hrl_emit_order_formal
     // the bounded response of A, B, K's record and F's frame record
     parameter bit RESPONSE = 1'b0
 ) (
-    input logic                            clk,
-    input logic                            env_start,
-    input frame_desc_t                     env_desc,
-    input logic                            env_hit,
-    input logic                            env_close_first,
-    input logic                            env_second,
-    input logic                            env_close,
-    input logic                            env_collision,
-    input logic          [HIT_WORDS_W-1:0] env_words,
-    input payload_addr_t                   env_payload_start,
-    input logic                            env_end,
-    input logic                            m_axis_tready
+    input logic      clk,
+    input walk_env_t env,
+    input logic      m_axis_tready
 );
 
   localparam int unsigned OUT_W = AXIS_OUT_F_W;
-  localparam int unsigned LIN_W = SEGMENT_W + SEGMENT_ADDR_W;
-  localparam int unsigned PAYLOAD_WORDS = PAYLOAD_SEGMENTS * SEGMENT_WORDS;
-  localparam int unsigned GAP_W = 3;
   localparam int unsigned RING_W = STACK_RING_ADDR_W;
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned TAG_W = FRAME_TAG_W;
-  localparam int unsigned HELD_FRAMES_W = EMIT_FRAMES_W + 1;
-  localparam int unsigned HELD_STACK_W = STACK_RING_ADDR_W + 1;
-  localparam int unsigned HELD_RECORDS_W = RECORD_RING_ADDR_W + 1;
   localparam int unsigned ITEM_DEPTH = ITEM_FIFO_DEPTH;
   localparam int unsigned SKID_DEPTH = AXIS_DEPTH - 1;
-  localparam int unsigned FLIGHT = SKID_DEPTH + 2;
-  localparam logic [3:0] PAYLOAD_TAG = 4'hA;
   localparam logic [HIT_WORDS_W-1:0] OUTSIDE = HIT_WORDS_W'(HIT_WORDS_MAX);
 
   // walker state encoding of hrl_emit_read
@@ -61,17 +45,6 @@ module hrl_emit_order_formal
     beat_side_t       side;
   } axis_beat_t;
 
-  // payload ring arithmetic on linear word numbers
-  function automatic logic [LIN_W-1:0] ring_sub(input logic [LIN_W-1:0] word,
-                                                input logic [LIN_W-1:0] base);
-    logic [LIN_W:0] difference;
-    difference = {1'b0, word} - {1'b0, base};
-    if (word < base) begin
-      difference = difference + (LIN_W + 1)'(PAYLOAD_WORDS);
-    end
-    return difference[LIN_W-1:0];
-  endfunction
-
   // The words of ptr lie outside the window of length words at base. The emitter stops a hit at
   // word count minus one, so a count of zero reads 16 words.
   function automatic logic clear_of(input payload_ptr_t ptr, input logic [LIN_W-1:0] base,
@@ -80,11 +53,6 @@ module hrl_emit_order_formal
     distance = ring_sub(ptr.start, base);
     return ptr.start.segment < SEGMENT_W'(PAYLOAD_SEGMENTS) && distance >= LIN_W'(length)
         && 32'(distance) + 32'(HIT_WORDS_W'(ptr.words - 1'b1)) < PAYLOAD_WORDS;
-  endfunction
-
-  // output word of the payload model at a linear address
-  function automatic logic [OUT_W-1:0] payload_word(input logic [LIN_W-1:0] word);
-    return {PAYLOAD_TAG, (OUT_W - 4 - LIN_W)'(0), word};
   endfunction
 
   // position of word data in the window of length words at base, or OUTSIDE
@@ -156,46 +124,15 @@ module hrl_emit_order_formal
     assume (window_gap >= LIN_W'(a_words) && window_gap <= LIN_W'(PAYLOAD_WORDS) - LIN_W'(b_words));
   end
 
-  // emit under test
-  logic                                 walk_emit_frame_start;
-  frame_desc_t                          walk_emit_frame;
-  logic                                 walk_emit_hit_valid;
-  walk_hit_t                            walk_emit_hit;
-  logic                                 walk_emit_frame_end;
-  logic                                 emit_hitbuf_word_en;
-  payload_addr_t                        emit_hitbuf_word_addr;
-  logic          [       AXIS_IN_W-1:0] hitbuf_emit_word_rdata;
-  logic          [           OUT_W-1:0] m_axis_tdata;
-  logic                                 m_axis_tvalid;
-  logic                                 m_axis_tlast;
-  logic                                 emit_ctl_frame_done;
-  logic          [     HIT_COUNT_W-1:0] emit_ctl_frame_hits;
-  logic          [FRAME_SEGMENTS_W-1:0] emit_ctl_frame_segments;
-  logic                                 emit_ctl_cluster_sent;
-  logic                                 emit_ctl_cluster_collision;
+  // emit under the free walk side
+  payload_ptr_t hit_ptr;
 
-  hrl_emit #(
-      .BUILD(BUILD_F)
-  ) u_emit (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .walk_emit_frame_start     (walk_emit_frame_start),
-      .walk_emit_frame           (walk_emit_frame),
-      .walk_emit_hit_valid       (walk_emit_hit_valid),
-      .walk_emit_hit             (walk_emit_hit),
-      .walk_emit_frame_end       (walk_emit_frame_end),
-      .emit_hitbuf_word_en       (emit_hitbuf_word_en),
-      .emit_hitbuf_word_addr     (emit_hitbuf_word_addr),
-      .hitbuf_emit_word_rdata    (hitbuf_emit_word_rdata),
-      .m_axis_tdata              (m_axis_tdata),
-      .m_axis_tvalid             (m_axis_tvalid),
-      .m_axis_tready             (m_axis_tready),
-      .m_axis_tlast              (m_axis_tlast),
-      .emit_ctl_frame_done       (emit_ctl_frame_done),
-      .emit_ctl_frame_hits       (emit_ctl_frame_hits),
-      .emit_ctl_frame_segments   (emit_ctl_frame_segments),
-      .emit_ctl_cluster_sent     (emit_ctl_cluster_sent),
-      .emit_ctl_cluster_collision(emit_ctl_cluster_collision)
+  hrl_emit_bench u_bench (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .env          (env),
+      .env_ptr      (hit_ptr),
+      .m_axis_tready(m_axis_tready)
   );
 
   // Every reference into hrl_emit is made in this block, and the rest of the harness uses these
@@ -312,127 +249,120 @@ module hrl_emit_order_formal
   logic                                     skid_write_ptr;
   logic            [                   1:0] skid_count;
 
-  assign idstack_write         = u_emit.stack_idstack_we;
-  assign idstack_write_addr    = u_emit.stack_idstack_addr;
-  assign idstack_write_data    = u_emit.stack_idstack_wdata;
-  assign idstack_read          = u_emit.read_idstack_req && u_emit.idstack_read_grant;
-  assign idstack_read_addr     = u_emit.read_idstack_addr;
-  assign idstack_read_data     = u_emit.idstack_read_rdata;
-  assign record_write          = u_emit.stack_record_we;
-  assign record_write_addr     = u_emit.stack_record_addr;
-  assign record_write_data     = u_emit.stack_record_wdata;
-  assign record_read           = u_emit.read_record_req && u_emit.record_read_grant;
-  assign record_read_addr      = u_emit.read_record_addr;
-  assign record_read_data      = u_emit.record_read_rdata;
-  assign queue_push            = u_emit.stack_frames_push;
-  assign queue_pop             = u_emit.read_frames_pop;
-  assign queue_head_valid      = u_emit.frames_read_valid;
-  assign queue_head            = u_emit.frames_read_head;
-  assign walk_progress         = u_emit.stack_read_progress;
+  assign idstack_write = u_bench.u_emit.stack_idstack_we;
+  assign idstack_write_addr = u_bench.u_emit.stack_idstack_addr;
+  assign idstack_write_data = u_bench.u_emit.stack_idstack_wdata;
+  assign idstack_read = u_bench.u_emit.read_idstack_req && u_bench.u_emit.idstack_read_grant;
+  assign idstack_read_addr = u_bench.u_emit.read_idstack_addr;
+  assign idstack_read_data = u_bench.u_emit.idstack_read_rdata;
+  assign record_write = u_bench.u_emit.stack_record_we;
+  assign record_write_addr = u_bench.u_emit.stack_record_addr;
+  assign record_write_data = u_bench.u_emit.stack_record_wdata;
+  assign record_read = u_bench.u_emit.read_record_req && u_bench.u_emit.record_read_grant;
+  assign record_read_addr = u_bench.u_emit.read_record_addr;
+  assign record_read_data = u_bench.u_emit.record_read_rdata;
+  assign queue_push = u_bench.u_emit.stack_frames_push;
+  assign queue_pop = u_bench.u_emit.read_frames_pop;
+  assign queue_head_valid = u_bench.u_emit.frames_read_valid;
+  assign queue_head = u_bench.u_emit.frames_read_head;
+  assign walk_progress = u_bench.u_emit.stack_read_progress;
 
-  assign stack_top             = u_emit.u_stack.g_idstack.stack_top;
-  assign stack_header_addr     = u_emit.u_stack.g_idstack.header_addr;
-  assign stack_first_length    = u_emit.u_stack.g_idstack.first_length;
-  assign stack_hit_write       = u_emit.u_stack.g_idstack.hit_write_s1;
-  assign stack_hit_addr        = u_emit.u_stack.g_idstack.hit_addr_s1;
-  assign stack_hit_data        = u_emit.u_stack.g_idstack.hit_data_s1;
-  assign stack_header_write_s1 = u_emit.u_stack.g_idstack.header_write_s1;
-  assign stack_header_addr_s1  = u_emit.u_stack.g_idstack.header_addr_s1;
-  assign stack_header_data_s1  = u_emit.u_stack.g_idstack.header_data_s1;
-  assign stack_header_write_s2 = u_emit.u_stack.g_idstack.header_write_s2;
-  assign stack_header_addr_s2  = u_emit.u_stack.g_idstack.header_addr_s2;
-  assign stack_header_data_s2  = u_emit.u_stack.g_idstack.header_data_s2;
-  assign stack_walk_desc       = u_emit.u_stack.walk_desc;
-  assign stack_walk_clusters   = u_emit.u_stack.walk_clusters;
-  assign acc_valid_s1          = u_emit.u_stack.acc_valid_s1;
-  assign acc_valid_s2          = u_emit.u_stack.acc_valid_s2;
-  assign acc_entry_s1          = u_emit.u_stack.entry_s1;
-  assign acc_collision_s1      = u_emit.u_stack.collision_s1;
-  assign acc_end_s1            = u_emit.u_stack.end_cluster_s1;
-  assign acc_end_s2            = u_emit.u_stack.end_cluster_s2;
-  assign acc_charge_s1         = u_emit.u_stack.charge_s1;
-  assign acc_count             = u_emit.u_stack.cluster_count;
-  assign acc_collision         = u_emit.u_stack.cluster_collision;
-  assign acc_charge            = u_emit.u_stack.cluster_charge;
-  assign acc_finish_s3         = u_emit.u_stack.finish_s3;
-  assign div_valid             = u_emit.u_stack.u_div.valid_s;
+  assign stack_top = u_bench.u_emit.u_stack.g_idstack.stack_top;
+  assign stack_header_addr = u_bench.u_emit.u_stack.g_idstack.header_addr;
+  assign stack_first_length = u_bench.u_emit.u_stack.g_idstack.first_length;
+  assign stack_hit_write = u_bench.u_emit.u_stack.g_idstack.hit_write_s1;
+  assign stack_hit_addr = u_bench.u_emit.u_stack.g_idstack.hit_addr_s1;
+  assign stack_hit_data = u_bench.u_emit.u_stack.g_idstack.hit_data_s1;
+  assign stack_header_write_s1 = u_bench.u_emit.u_stack.g_idstack.header_write_s1;
+  assign stack_header_addr_s1 = u_bench.u_emit.u_stack.g_idstack.header_addr_s1;
+  assign stack_header_data_s1 = u_bench.u_emit.u_stack.g_idstack.header_data_s1;
+  assign stack_header_write_s2 = u_bench.u_emit.u_stack.g_idstack.header_write_s2;
+  assign stack_header_addr_s2 = u_bench.u_emit.u_stack.g_idstack.header_addr_s2;
+  assign stack_header_data_s2 = u_bench.u_emit.u_stack.g_idstack.header_data_s2;
+  assign stack_walk_desc = u_bench.u_emit.u_stack.walk_desc;
+  assign stack_walk_clusters = u_bench.u_emit.u_stack.walk_clusters;
+  assign acc_valid_s1 = u_bench.u_emit.u_stack.acc_valid_s1;
+  assign acc_valid_s2 = u_bench.u_emit.u_stack.acc_valid_s2;
+  assign acc_entry_s1 = u_bench.u_emit.u_stack.entry_s1;
+  assign acc_collision_s1 = u_bench.u_emit.u_stack.collision_s1;
+  assign acc_end_s1 = u_bench.u_emit.u_stack.end_cluster_s1;
+  assign acc_end_s2 = u_bench.u_emit.u_stack.end_cluster_s2;
+  assign acc_charge_s1 = u_bench.u_emit.u_stack.charge_s1;
+  assign acc_count = u_bench.u_emit.u_stack.cluster_count;
+  assign acc_collision = u_bench.u_emit.u_stack.cluster_collision;
+  assign acc_charge = u_bench.u_emit.u_stack.cluster_charge;
+  assign acc_finish_s3 = u_bench.u_emit.u_stack.finish_s3;
+  assign div_valid = u_bench.u_emit.u_stack.u_div.valid_s;
   for (genvar entry = 0; entry < 4; entry++) begin : g_side_probe
-    assign side_entries[entry] = u_emit.u_stack.u_side_fifo.entries[entry];
+    assign side_entries[entry] = u_bench.u_emit.u_stack.u_side_fifo.entries[entry];
   end
-  assign side_read_ptr         = u_emit.u_stack.u_side_fifo.read_ptr;
-  assign side_write_ptr        = u_emit.u_stack.u_side_fifo.write_ptr;
-  assign side_count            = u_emit.u_stack.u_side_fifo.count;
-  assign record_write_s4       = u_emit.u_stack.record_write_s4;
-  assign record_data_s4        = u_emit.u_stack.record_data_s4;
-  assign stack_summary_push    = u_emit.u_stack.summary_push_s1;
-  assign stack_summary         = u_emit.u_stack.summary_s1;
-  assign stack_records_written = u_emit.u_stack.records_written;
+  assign side_read_ptr         = u_bench.u_emit.u_stack.u_side_fifo.read_ptr;
+  assign side_write_ptr        = u_bench.u_emit.u_stack.u_side_fifo.write_ptr;
+  assign side_count            = u_bench.u_emit.u_stack.u_side_fifo.count;
+  assign record_write_s4       = u_bench.u_emit.u_stack.record_write_s4;
+  assign record_data_s4        = u_bench.u_emit.u_stack.record_data_s4;
+  assign stack_summary_push    = u_bench.u_emit.u_stack.summary_push_s1;
+  assign stack_summary         = u_bench.u_emit.u_stack.summary_s1;
+  assign stack_records_written = u_bench.u_emit.u_stack.records_written;
 
-  assign queue_items[0]        = u_emit.u_frames.head_entries[0];
-  assign queue_items[1]        = u_emit.u_frames.head_entries[1];
-  assign queue_count           = u_emit.u_frames.head_count;
-  assign queue_read_pending    = u_emit.u_frames.read_s1;
-  assign queue_write_index     = u_emit.u_frames.write_index;
-  assign queue_read_index      = u_emit.u_frames.read_index;
-  assign queue_ram_write       = u_emit.u_frames.ram_write;
-  assign queue_ram_read        = u_emit.u_frames.ram_read;
-  assign queue_ram_addr        = u_emit.u_frames.g_bank[0].u_bank.addr;
-  assign queue_ram_wdata       = u_emit.u_frames.g_bank[0].u_bank.wdata;
-  assign queue_ram_rdata       = u_emit.u_frames.g_bank[0].u_bank.rdata;
+  assign queue_items[0]        = u_bench.u_emit.u_frames.head_entries[0];
+  assign queue_items[1]        = u_bench.u_emit.u_frames.head_entries[1];
+  assign queue_count           = u_bench.u_emit.u_frames.head_count;
+  assign queue_read_pending    = u_bench.u_emit.u_frames.read_s1;
+  assign queue_write_index     = u_bench.u_emit.u_frames.write_index;
+  assign queue_read_index      = u_bench.u_emit.u_frames.read_index;
+  assign queue_ram_write       = u_bench.u_emit.u_frames.ram_write;
+  assign queue_ram_read        = u_bench.u_emit.u_frames.ram_read;
+  assign queue_ram_addr        = u_bench.u_emit.u_frames.g_bank[0].u_bank.addr;
+  assign queue_ram_wdata       = u_bench.u_emit.u_frames.g_bank[0].u_bank.wdata;
+  assign queue_ram_rdata       = u_bench.u_emit.u_frames.g_bank[0].u_bank.rdata;
 
-  assign walker_state          = u_emit.u_read.g_walker.walker_state;
-  assign walker_frames         = u_emit.u_read.g_walker.walker_frames;
-  assign walker_cluster        = u_emit.u_read.g_walker.walker_cluster;
-  assign walker_headers        = u_emit.u_read.g_walker.walker_headers;
-  assign walker_header         = u_emit.u_read.g_walker.walker_header;
-  assign walker_addr           = u_emit.u_read.g_walker.walker_addr;
-  assign walker_next           = u_emit.u_read.g_walker.walker_next;
-  assign walker_left           = u_emit.u_read.g_walker.walker_left;
-  assign walker_second         = u_emit.u_read.g_walker.walker_second;
-  assign walker_item_pending   = u_emit.u_read.g_walker.read_item_s1;
-  assign walker_read_second    = u_emit.u_read.g_walker.read_second_s1;
-  assign walker_read_end       = u_emit.u_read.g_walker.read_end_s1;
-  assign item_push             = u_emit.u_read.item_push;
-  assign item_push_data        = u_emit.u_read.item_push_data;
-  assign item_pop              = u_emit.u_read.item_pop;
+  assign walker_state          = u_bench.u_emit.u_read.g_walker.walker_state;
+  assign walker_frames         = u_bench.u_emit.u_read.g_walker.walker_frames;
+  assign walker_cluster        = u_bench.u_emit.u_read.g_walker.walker_cluster;
+  assign walker_headers        = u_bench.u_emit.u_read.g_walker.walker_headers;
+  assign walker_header         = u_bench.u_emit.u_read.g_walker.walker_header;
+  assign walker_addr           = u_bench.u_emit.u_read.g_walker.walker_addr;
+  assign walker_next           = u_bench.u_emit.u_read.g_walker.walker_next;
+  assign walker_left           = u_bench.u_emit.u_read.g_walker.walker_left;
+  assign walker_second         = u_bench.u_emit.u_read.g_walker.walker_second;
+  assign walker_item_pending   = u_bench.u_emit.u_read.g_walker.read_item_s1;
+  assign walker_read_second    = u_bench.u_emit.u_read.g_walker.read_second_s1;
+  assign walker_read_end       = u_bench.u_emit.u_read.g_walker.read_end_s1;
+  assign item_push             = u_bench.u_emit.u_read.item_push;
+  assign item_push_data        = u_bench.u_emit.u_read.item_push_data;
+  assign item_pop              = u_bench.u_emit.u_read.item_pop;
   for (genvar entry = 0; entry < ITEM_DEPTH; entry++) begin : g_item_probe
-    assign item_entries[entry] = u_emit.u_read.u_item_fifo.entries[entry];
+    assign item_entries[entry] = u_bench.u_emit.u_read.u_item_fifo.entries[entry];
   end
-  assign item_read_ptr    = u_emit.u_read.u_item_fifo.read_ptr;
-  assign item_write_ptr   = u_emit.u_read.u_item_fifo.write_ptr;
-  assign item_count       = u_emit.u_read.u_item_fifo.count;
-  assign prefetch_count   = u_emit.u_read.prefetch_count;
-  assign prefetch_pending = u_emit.u_read.prefetch_pending_s1;
+  assign item_read_ptr    = u_bench.u_emit.u_read.u_item_fifo.read_ptr;
+  assign item_write_ptr   = u_bench.u_emit.u_read.u_item_fifo.write_ptr;
+  assign item_count       = u_bench.u_emit.u_read.u_item_fifo.count;
+  assign prefetch_count   = u_bench.u_emit.u_read.prefetch_count;
+  assign prefetch_pending = u_bench.u_emit.u_read.prefetch_pending_s1;
   for (genvar entry = 0; entry < RECORD_FIFO_DEPTH; entry++) begin : g_record_probe
-    assign record_entries[entry] = u_emit.u_read.u_record_fifo.entries[entry];
+    assign record_entries[entry] = u_bench.u_emit.u_read.u_record_fifo.entries[entry];
   end
-  assign record_read_ptr  = u_emit.u_read.u_record_fifo.read_ptr;
-  assign record_write_ptr = u_emit.u_read.u_record_fifo.write_ptr;
-  assign record_count     = u_emit.u_read.u_record_fifo.count;
-  assign outstanding      = u_emit.u_read.outstanding;
-  assign beat_index       = u_emit.u_read.beat_index;
-  assign beat_in_record   = u_emit.u_read.beat_in_record;
-  assign issue_record     = u_emit.u_read.issue_record;
-  assign beat_valid_s1    = u_emit.u_read.read_axis_valid;
-  assign beat_data_s1     = u_emit.u_read.read_axis_data;
-  assign beat_side_s1     = u_emit.u_read.read_axis_side;
+  assign record_read_ptr  = u_bench.u_emit.u_read.u_record_fifo.read_ptr;
+  assign record_write_ptr = u_bench.u_emit.u_read.u_record_fifo.write_ptr;
+  assign record_count     = u_bench.u_emit.u_read.u_record_fifo.count;
+  assign outstanding      = u_bench.u_emit.u_read.outstanding;
+  assign beat_index       = u_bench.u_emit.u_read.beat_index;
+  assign beat_in_record   = u_bench.u_emit.u_read.beat_in_record;
+  assign issue_record     = u_bench.u_emit.u_read.issue_record;
+  assign beat_valid_s1    = u_bench.u_emit.u_read.read_axis_valid;
+  assign beat_data_s1     = u_bench.u_emit.u_read.read_axis_data;
+  assign beat_side_s1     = u_bench.u_emit.u_read.read_axis_side;
 
-  assign out_valid        = u_emit.u_axis.out_valid;
-  assign out_last         = u_emit.u_axis.out_last;
-  assign out_beat         = u_emit.u_axis.out_beat;
+  assign out_valid        = u_bench.u_emit.u_axis.out_valid;
+  assign out_last         = u_bench.u_emit.u_axis.out_last;
+  assign out_beat         = u_bench.u_emit.u_axis.out_beat;
   for (genvar entry = 0; entry < SKID_DEPTH; entry++) begin : g_skid_probe
-    assign skid_entries[entry] = u_emit.u_axis.u_skid_fifo.entries[entry];
+    assign skid_entries[entry] = u_bench.u_emit.u_axis.u_skid_fifo.entries[entry];
   end
-  assign skid_read_ptr  = u_emit.u_axis.u_skid_fifo.read_ptr;
-  assign skid_write_ptr = u_emit.u_axis.u_skid_fifo.write_ptr;
-  assign skid_count     = u_emit.u_axis.u_skid_fifo.count;
-
-  // payload: every word holds its own address
-  always_ff @(posedge clk) begin
-    if (emit_hitbuf_word_en) begin
-      hitbuf_emit_word_rdata <= payload_word(emit_hitbuf_word_addr);
-    end
-  end
+  assign skid_read_ptr  = u_bench.u_emit.u_axis.u_skid_fifo.read_ptr;
+  assign skid_write_ptr = u_bench.u_emit.u_axis.u_skid_fifo.write_ptr;
+  assign skid_count     = u_bench.u_emit.u_axis.u_skid_fifo.count;
 
   // output counts
   logic               beat;
@@ -441,83 +371,35 @@ module hrl_emit_order_formal
   logic               record_beat;
   logic               frame_beat;
 
-  assign beat = m_axis_tvalid && m_axis_tready;
-  assign record_beat = m_axis_tdata[OUT_W-1-:4] == WT_CLUSTER;
-  assign frame_beat = m_axis_tdata[OUT_W-1-:4] == WT_FRAME;
+  assign beat = u_bench.m_axis_tvalid && m_axis_tready;
+  assign record_beat = u_bench.m_axis_tdata[OUT_W-1-:4] == WT_CLUSTER;
+  assign frame_beat = u_bench.m_axis_tdata[OUT_W-1-:4] == WT_FRAME;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frames_out  <= '0;
       records_out <= '0;
     end else if (beat) begin
-      frames_out  <= frames_out + SEQ_W'(m_axis_tlast);
+      frames_out  <= frames_out + SEQ_W'(u_bench.m_axis_tlast);
       records_out <= records_out + INDEX_W'(record_beat);
     end
   end
 
   // walk side
-  logic         [         SEQ_W-1:0] frames_started;
-  logic                              frame_open;
-  frame_desc_t                       frame_desc;
-  logic         [   HIT_COUNT_W-1:0] hits_sent;
-  logic         [   HIT_COUNT_W-1:0] frame_clusters;
-  logic         [         GAP_W-1:0] since_start;
-  logic         [         GAP_W-1:0] since_hit;
-  logic                              cluster_open;
-  logic                              first_open;
-  logic                              hit_ready;
-  logic         [ HELD_FRAMES_W-1:0] held_frames;
-  logic         [  HELD_STACK_W-1:0] held_stack;
-  logic         [HELD_RECORDS_W-1:0] held_records;
-  payload_ptr_t                      hit_ptr;
-  logic         [        RING_W-1:0] stack_allocated;
-  logic         [        RING_W-1:0] cluster_header;
-  logic         [   HIT_COUNT_W-1:0] cluster_hits;
-  logic         [       INDEX_W-1:0] clusters_entered;
-  logic                              cluster_seen;
-  logic                              hit_is_a;
-  logic                              hit_is_b;
-
-  hrl_emit_walk_env u_walk (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .env_start            (env_start),
-      .env_desc             (env_desc),
-      .env_hit              (env_hit),
-      .env_close_first      (env_close_first),
-      .env_second           (env_second),
-      .env_close            (env_close),
-      .env_collision        (env_collision),
-      .env_ptr              (hit_ptr),
-      .env_end              (env_end),
-      .emit_ctl_frame_done  (emit_ctl_frame_done),
-      .emit_ctl_frame_hits  (emit_ctl_frame_hits),
-      .walk_emit_frame_start(walk_emit_frame_start),
-      .walk_emit_frame      (walk_emit_frame),
-      .walk_emit_hit_valid  (walk_emit_hit_valid),
-      .walk_emit_hit        (walk_emit_hit),
-      .walk_emit_frame_end  (walk_emit_frame_end),
-      .frames_started       (frames_started),
-      .frame_open           (frame_open),
-      .frame_desc           (frame_desc),
-      .hits_sent            (hits_sent),
-      .frame_clusters       (frame_clusters),
-      .since_start          (since_start),
-      .since_hit            (since_hit),
-      .cluster_open         (cluster_open),
-      .first_open           (first_open),
-      .hit_ready            (hit_ready),
-      .held_frames          (held_frames),
-      .held_stack           (held_stack),
-      .held_records         (held_records)
-  );
+  logic         [     RING_W-1:0] stack_allocated;
+  logic         [     RING_W-1:0] cluster_header;
+  logic         [HIT_COUNT_W-1:0] cluster_hits;
+  logic         [    INDEX_W-1:0] clusters_entered;
+  logic                           cluster_seen;
+  logic                           hit_is_a;
+  logic                           hit_is_b;
 
   // A and B take their windows, and every other hit stays clear of both and may start right at
   // their ends
-  payload_ptr_t env_ptr;
+  payload_ptr_t                   env_ptr;
 
-  assign env_ptr.start = env_payload_start;
-  assign env_ptr.words = env_words;
+  assign env_ptr.start = env.payload_start;
+  assign env_ptr.words = env.words;
 
   always_comb begin
     hit_ptr = env_ptr;
@@ -532,7 +414,7 @@ module hrl_emit_order_formal
   end
 
   always_comb begin
-    assume (env_words >= HIT_WORDS_W'(2) && env_words <= HIT_WORDS_W'(HIT_WORDS_MAX));
+    assume (env.words >= HIT_WORDS_W'(2) && env.words <= HIT_WORDS_W'(HIT_WORDS_MAX));
     assume (clear_of(env_ptr, window_a, a_words) && clear_of(env_ptr, window_b, b_words));
   end
 
@@ -544,9 +426,9 @@ module hrl_emit_order_formal
       cluster_hits     <= '0;
       clusters_entered <= '0;
       cluster_seen     <= 1'b0;
-    end else if (walk_emit_hit_valid) begin
-      stack_allocated <= stack_allocated + (walk_emit_hit.entry ? RING_W'(2) : RING_W'(1));
-      if (walk_emit_hit.entry) begin
+    end else if (u_bench.walk_emit_hit_valid) begin
+      stack_allocated <= stack_allocated + (u_bench.walk_emit_hit.entry ? RING_W'(2) : RING_W'(1));
+      if (u_bench.walk_emit_hit.entry) begin
         cluster_header   <= stack_allocated;
         cluster_hits     <= HIT_COUNT_W'(1);
         clusters_entered <= clusters_entered + 1'b1;
@@ -573,21 +455,10 @@ module hrl_emit_order_formal
   logic           [         SEQ_W-1:0] frames_popped;
   logic           [       INDEX_W-1:0] f_first_cluster;
 
-  assign f_start = walk_emit_frame_start && frames_started == watch_seq && !f_picked;
+  assign f_start = u_bench.walk_emit_frame_start && u_bench.frames_started == watch_seq
+      && !f_picked;
 
-  always_comb begin
-    f_summary                   = '0;
-    f_summary.payload_segments  = f_desc.payload_segments;
-    f_summary.hits              = f_desc.hits;
-    f_summary.clusters          = f_clusters;
-    f_summary.frame_seq         = f_desc.frame_seq;
-    f_summary.first_after_reset = f_desc.first_after_reset;
-    f_summary.dropped           = f_desc.dropped;
-    f_summary.overflow          = f_desc.overflow;
-    f_summary.abort             = f_desc.abort;
-    f_summary.format_error      = f_desc.format_error;
-    f_summary.tbin_shift        = f_desc.tbin_shift;
-  end
+  assign f_summary = summary_of(f_desc, f_clusters);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,16 +476,16 @@ module hrl_emit_order_formal
     end else begin
       if (f_start) begin
         f_picked  <= 1'b1;
-        f_walking <= !walk_emit_frame_end;
-        f_ended   <= walk_emit_frame_end;
-      end else if (f_walking && walk_emit_frame_end) begin
+        f_walking <= !u_bench.walk_emit_frame_end;
+        f_ended   <= u_bench.walk_emit_frame_end;
+      end else if (f_walking && u_bench.walk_emit_frame_end) begin
         f_walking <= 1'b0;
         f_ended   <= 1'b1;
       end
       if (f_start) begin
         f_clusters      <= '0;
         f_first_cluster <= clusters_entered;
-      end else if (f_walking && walk_emit_hit_valid && walk_emit_hit.entry) begin
+      end else if (f_walking && u_bench.walk_emit_hit_valid && u_bench.walk_emit_hit.entry) begin
         f_clusters <= f_clusters + 1'b1;
       end
       if (queue_push) begin
@@ -631,20 +502,21 @@ module hrl_emit_order_formal
       end
 
       // reservations of F and the frames after it, until F is done
-      if (f_picked && !f_done && emit_ctl_frame_done && frames_out == watch_seq + 1'b1) begin
+      if (f_picked && !f_done && u_bench.emit_ctl_frame_done
+          && frames_out == watch_seq + 1'b1) begin
         f_done <= 1'b1;
       end
       if (f_start) begin
-        f_hits_held <= HELD_RECORDS_W'(walk_emit_frame.hits);
-      end else if (f_picked && !f_done && walk_emit_frame_start) begin
-        f_hits_held <= f_hits_held + HELD_RECORDS_W'(walk_emit_frame.hits);
+        f_hits_held <= HELD_RECORDS_W'(u_bench.walk_emit_frame.hits);
+      end else if (f_picked && !f_done && u_bench.walk_emit_frame_start) begin
+        f_hits_held <= f_hits_held + HELD_RECORDS_W'(u_bench.walk_emit_frame.hits);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (f_start) begin
-      f_desc <= walk_emit_frame;
+      f_desc <= u_bench.walk_emit_frame;
     end
   end
 
@@ -671,9 +543,9 @@ module hrl_emit_order_formal
   logic [HIT_COUNT_W-1:0] next_cluster;
   logic                   next_in_f;
 
-  assign k_start = walk_emit_hit_valid && f_walking && walk_emit_hit.entry
-      && frame_clusters == HIT_COUNT_W'(watch_cluster);
-  assign k_hit = walk_emit_hit_valid && (k_start || (k_picked && !k_ended));
+  assign k_start = u_bench.walk_emit_hit_valid && f_walking && u_bench.walk_emit_hit.entry
+      && u_bench.frame_clusters == HIT_COUNT_W'(watch_cluster);
+  assign k_hit = u_bench.walk_emit_hit_valid && (k_start || (k_picked && !k_ended));
   assign k_hit_index = k_start ? '0 : k_hits;
   assign hit_is_a = k_hit && k_hit_index == HIT_COUNT_W'(watch_index_a);
   assign hit_is_b = k_hit && k_hit_index == HIT_COUNT_W'(watch_index_b);
@@ -713,7 +585,7 @@ module hrl_emit_order_formal
         k_picked         <= 1'b1;
         k_first          <= !cluster_seen;
         k_index          <= clusters_entered;
-        k_collision      <= walk_emit_hit.collision;
+        k_collision      <= u_bench.walk_emit_hit.collision;
         k_first_known    <= 1'b0;
         k_first_length   <= '0;
         k_second_follows <= 1'b0;
@@ -722,30 +594,30 @@ module hrl_emit_order_formal
       end
       if (k_hit) begin
         k_hits <= k_hit_index + 1'b1;
-        if (walk_emit_hit.end_first) begin
+        if (u_bench.walk_emit_hit.end_first) begin
           k_first_length   <= k_hit_index + 1'b1;
           k_first_known    <= 1'b1;
-          k_second_follows <= walk_emit_hit.second_follows;
+          k_second_follows <= u_bench.walk_emit_hit.second_follows;
         end
-        if (walk_emit_hit.end_cluster) begin
+        if (u_bench.walk_emit_hit.end_cluster) begin
           k_ended <= 1'b1;
           k_size  <= k_hit_index + 1'b1;
         end
       end
       if (hit_is_a) begin
         a_seen <= 1'b1;
-        a_last <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
+        a_last <= u_bench.walk_emit_hit.end_cluster && u_bench.walk_emit_hit.side == SIDE_SECOND;
       end
       if (hit_is_b) begin
         b_seen <= 1'b1;
-        b_last <= walk_emit_hit.end_cluster && walk_emit_hit.side == SIDE_SECOND;
+        b_last <= u_bench.walk_emit_hit.end_cluster && u_bench.walk_emit_hit.side == SIDE_SECOND;
       end
 
       // the cluster after K
-      if (k_ended && !next_seen && walk_emit_hit_valid && walk_emit_hit.entry) begin
+      if (k_ended && !next_seen && u_bench.walk_emit_hit_valid && u_bench.walk_emit_hit.entry) begin
         next_seen    <= 1'b1;
-        next_frame   <= frames_started - 1'b1;
-        next_cluster <= frame_clusters;
+        next_frame   <= u_bench.frames_started - 1'b1;
+        next_cluster <= u_bench.frame_clusters;
         next_in_f    <= f_walking;
       end
     end
@@ -935,7 +807,7 @@ module hrl_emit_order_formal
       read_k_header_s1 <= k_header_issue;
       record_read_s1   <= record_read;
       queue_read_s1    <= queue_ram_read;
-      done_s1          <= emit_ctl_frame_done;
+      done_s1          <= u_bench.emit_ctl_frame_done;
     end
   end
 
@@ -958,9 +830,9 @@ module hrl_emit_order_formal
     record_watched_s1 <= record_word;
     queue_addr_s1 <= queue_ram_addr;
     queue_watched_s1 <= queue_word;
-    done_hits_s1 <= emit_ctl_frame_hits;
+    done_hits_s1 <= u_bench.emit_ctl_frame_hits;
     done_before_f_s1 <= f_picked && !f_done && frames_out != watch_seq + 1'b1;
-    held_records_s1 <= held_records;
+    held_records_s1 <= u_bench.held_records;
     f_records_s1 <= f_hits_held;
     unpopped_s1 <= unpopped;
     hits_left_s1 <= hits_left;
@@ -1120,10 +992,11 @@ module hrl_emit_order_formal
       end
 
       // F's frame_done carries F's hit and segment counts
-      if (emit_ctl_frame_done && f_picked && !f_done && frames_out == watch_seq + 1'b1) begin
+      if (u_bench.emit_ctl_frame_done && f_picked && !f_done
+          && frames_out == watch_seq + 1'b1) begin
         f_done_hits :
-        assert (emit_ctl_frame_hits == f_desc.hits
-                && emit_ctl_frame_segments == f_desc.payload_segments);
+        assert (u_bench.emit_ctl_frame_hits == f_desc.hits
+                && u_bench.emit_ctl_frame_segments == f_desc.payload_segments);
       end
     end
   end
@@ -1143,8 +1016,8 @@ module hrl_emit_order_formal
   logic                   f_closed;
   logic                   k_sent_next;
 
-  assign beat_word_a = window_word(m_axis_tdata, window_a, a_words);
-  assign beat_word_b = window_word(m_axis_tdata, window_b, b_words);
+  assign beat_word_a = window_word(u_bench.m_axis_tdata, window_a, a_words);
+  assign beat_word_b = window_word(u_bench.m_axis_tdata, window_b, b_words);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1200,7 +1073,7 @@ module hrl_emit_order_formal
       if (beat_word_a != OUTSIDE) begin
         a_once :
         assert (a_seen && !a_done && beat_word_a == a_out && frames_out == watch_seq
-                && records_out == k_index && !m_axis_tlast);
+                && records_out == k_index && !u_bench.m_axis_tlast);
       end
       if (a_out != '0 && !a_done) begin
         a_whole : assert (beat_word_a == a_out);
@@ -1208,7 +1081,7 @@ module hrl_emit_order_formal
       if (beat_word_b != OUTSIDE) begin
         b_once :
         assert (b_seen && !b_done && beat_word_b == b_out && frames_out == watch_seq
-                && records_out == k_index && !m_axis_tlast);
+                && records_out == k_index && !u_bench.m_axis_tlast);
       end
       if (b_out != '0 && !b_done) begin
         b_whole : assert (beat_word_b == b_out);
@@ -1228,22 +1101,23 @@ module hrl_emit_order_formal
       end
       if (k_picked && !k_record_out && record_beat && records_out == k_index) begin
         k_record :
-        assert (k_ended && (!a_exists || a_done) && (!b_exists || b_done) && !m_axis_tlast
+        assert (k_ended && (!a_exists || a_done) && (!b_exists || b_done) && !u_bench.m_axis_tlast
                 && frames_out == watch_seq);
       end
       if (record_second) begin
-        k_record_second : assert (!record_beat && !frame_beat && !m_axis_tlast);
+        k_record_second : assert (!record_beat && !frame_beat && !u_bench.m_axis_tlast);
       end
 
       // F's frame record follows K's record, in frame order
       if (f_picked && !f_record_out && frame_beat && frames_out == watch_seq) begin
         f_record :
-        assert (m_axis_tdata[47:32] == watch_seq && (!k_picked || k_record_out) && !m_axis_tlast);
+        assert (u_bench.m_axis_tdata[47:32] == watch_seq && (!k_picked || k_record_out)
+                && !u_bench.m_axis_tlast);
       end
       if (f_last_next) begin
-        f_record_last : assert (m_axis_tlast);
+        f_record_last : assert (u_bench.m_axis_tlast);
       end
-      if (f_picked && !f_closed && m_axis_tlast && frames_out == watch_seq) begin
+      if (f_picked && !f_closed && u_bench.m_axis_tlast && frames_out == watch_seq) begin
         f_closes : assert (f_record_out && f_last_next);
       end
     end
@@ -1252,21 +1126,21 @@ module hrl_emit_order_formal
   // ctl counts K once its record has left, with K's COLLISION
   always_comb begin
     if (rst_n && k_sent_next) begin
-      k_cluster_sent : assert (emit_ctl_cluster_sent && emit_ctl_cluster_collision == k_collision);
+      k_cluster_sent :
+      assert (u_bench.emit_ctl_cluster_sent && u_bench.emit_ctl_cluster_collision == k_collision);
     end
   end
 
   // payload reads stay inside the payload ring
   always_comb begin
-    if (rst_n && emit_hitbuf_word_en) begin
-      payload_read_segment : assert (emit_hitbuf_word_addr.segment < SEGMENT_W'(PAYLOAD_SEGMENTS));
+    if (rst_n && u_bench.emit_hitbuf_word_en) begin
+      payload_read_segment :
+      assert (u_bench.emit_hitbuf_word_addr.segment < SEGMENT_W'(PAYLOAD_SEGMENTS));
     end
   end
 
   // proof bookkeeping
-  localparam int unsigned HISTORY = 16;
 
-  logic [    HISTORY-1:0] hit_history;
   logic [    HISTORY-1:0] end_history;
   logic [    INDEX_W-1:0] clusters_ended;
   logic [     RING_W-1:0] firsts_ended;
@@ -1289,12 +1163,11 @@ module hrl_emit_order_formal
   logic [HIT_WORDS_W-1:0] read_word_b;
 
   assign k_item_push = item_push && walker_item_pending && idstack_read_s1 && read_in_k_s1;
-  assign read_word_a = window_word(payload_word(emit_hitbuf_word_addr), window_a, a_words);
-  assign read_word_b = window_word(payload_word(emit_hitbuf_word_addr), window_b, b_words);
+  assign read_word_a = window_word(payload_word(u_bench.emit_hitbuf_word_addr), window_a, a_words);
+  assign read_word_b = window_word(payload_word(u_bench.emit_hitbuf_word_addr), window_b, b_words);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_history       <= '0;
       end_history       <= '0;
       clusters_ended    <= '0;
       firsts_ended      <= '0;
@@ -1312,18 +1185,19 @@ module hrl_emit_order_formal
       k_offset          <= '0;
       acc_entry_seen    <= 1'b0;
     end else begin
-      hit_history <= {hit_history[HISTORY-2:0], walk_emit_hit_valid};
-      end_history <= {end_history[HISTORY-2:0], walk_emit_hit_valid && walk_emit_hit.end_cluster};
-      if (walk_emit_hit_valid && walk_emit_hit.end_cluster) begin
+      end_history <= {
+        end_history[HISTORY-2:0], u_bench.walk_emit_hit_valid && u_bench.walk_emit_hit.end_cluster
+      };
+      if (u_bench.walk_emit_hit_valid && u_bench.walk_emit_hit.end_cluster) begin
         clusters_ended <= clusters_ended + 1'b1;
       end
-      if (walk_emit_hit_valid && walk_emit_hit.end_first) begin
+      if (u_bench.walk_emit_hit_valid && u_bench.walk_emit_hit.end_first) begin
         firsts_ended <= firsts_ended + 1'b1;
       end
-      if (walk_emit_hit_valid && walk_emit_hit.entry) begin
+      if (u_bench.walk_emit_hit_valid && u_bench.walk_emit_hit.entry) begin
         open_first_length <= HIT_COUNT_W'(1);
-        open_collision    <= walk_emit_hit.collision;
-      end else if (walk_emit_hit_valid && walk_emit_hit.side == SIDE_FIRST) begin
+        open_collision    <= u_bench.walk_emit_hit.collision;
+      end else if (u_bench.walk_emit_hit_valid && u_bench.walk_emit_hit.side == SIDE_FIRST) begin
         open_first_length <= open_first_length + 1'b1;
       end
       if (item_push) begin
@@ -1341,19 +1215,19 @@ module hrl_emit_order_formal
       if (issue_record && beat_index == '0) begin
         records_issued <= records_issued + 1'b1;
       end
-      if (emit_hitbuf_word_en && read_word_a != OUTSIDE) begin
+      if (u_bench.emit_hitbuf_word_en && read_word_a != OUTSIDE) begin
         a_issued <= a_issued + 1'b1;
       end
-      if (emit_hitbuf_word_en && read_word_b != OUTSIDE) begin
+      if (u_bench.emit_hitbuf_word_en && read_word_b != OUTSIDE) begin
         b_issued <= b_issued + 1'b1;
       end
       if (beat) begin
-        last_type <= m_axis_tdata[OUT_W-1-:4];
+        last_type <= u_bench.m_axis_tdata[OUT_W-1-:4];
       end
       if (f_start) begin
         f_entries <= '0;
-      end else if (f_picked && !f_done && walk_emit_hit_valid) begin
-        f_entries <= f_entries + (walk_emit_hit.entry ? 2'd2 : 2'd1);
+      end else if (f_picked && !f_done && u_bench.walk_emit_hit_valid) begin
+        f_entries <= f_entries + (u_bench.walk_emit_hit.entry ? 2'd2 : 2'd1);
       end
       if (k_start) begin
         k_offset <= f_entries;
@@ -1385,50 +1259,16 @@ module hrl_emit_order_formal
   logic [       2:0]                       flight_lasts;
 
   always_comb begin
-    int unsigned position;
-    axis_beat_t  skid_beat;
-    flight_valid        = '0;
-    flight_data         = '0;
-    flight_frame_last   = '0;
-    flight_cluster_last = '0;
-    flight_hits         = '0;
-    flight_collision    = '0;
-    flight_segments     = '0;
-    position            = 0;
-    if (out_valid) begin
-      flight_valid[0]        = 1'b1;
-      flight_data[0]         = out_beat.data;
-      flight_frame_last[0]   = out_beat.side.frame_last;
-      flight_cluster_last[0] = out_beat.side.cluster_last;
-      flight_hits[0]         = out_beat.side.hits;
-      flight_collision[0]    = out_beat.side.collision;
-      flight_segments[0]     = out_beat.side.payload_segments;
-      position               = 1;
+    for (int slot = 0; slot < FLIGHT; slot++) begin
+      flight_valid[slot]        = u_bench.flight_valid[slot];
+      flight_data[slot]         = u_bench.flight_beat[slot].data;
+      flight_frame_last[slot]   = u_bench.flight_beat[slot].side.frame_last;
+      flight_cluster_last[slot] = u_bench.flight_beat[slot].side.cluster_last;
+      flight_hits[slot]         = u_bench.flight_beat[slot].side.hits;
+      flight_collision[slot]    = u_bench.flight_beat[slot].side.collision;
+      flight_segments[slot]     = u_bench.flight_beat[slot].side.payload_segments;
     end
-    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
-      skid_beat = skid_entries[(32'(skid_read_ptr)+entry)%SKID_DEPTH];
-      if (32'(entry) < 32'(skid_count)) begin
-        flight_valid[position]        = 1'b1;
-        flight_data[position]         = skid_beat.data;
-        flight_frame_last[position]   = skid_beat.side.frame_last;
-        flight_cluster_last[position] = skid_beat.side.cluster_last;
-        flight_hits[position]         = skid_beat.side.hits;
-        flight_collision[position]    = skid_beat.side.collision;
-        flight_segments[position]     = skid_beat.side.payload_segments;
-        position++;
-      end
-    end
-    if (beat_valid_s1) begin
-      flight_valid[position]        = 1'b1;
-      flight_data[position]         = beat_data_s1;
-      flight_frame_last[position]   = beat_side_s1.frame_last;
-      flight_cluster_last[position] = beat_side_s1.cluster_last;
-      flight_hits[position]         = beat_side_s1.hits;
-      flight_collision[position]    = beat_side_s1.collision;
-      flight_segments[position]     = beat_side_s1.payload_segments;
-      position++;
-    end
-    flight_beats   = 3'(position);
+    flight_beats   = u_bench.flight_beats;
     flight_a       = '0;
     flight_b       = '0;
     flight_records = '0;
@@ -1540,7 +1380,7 @@ module hrl_emit_order_formal
   logic [               2:0] ends_in_pipe;
 
   assign unpopped = clusters_entered - (records_issued - INDEX_W'(head_record_issued));
-  assign hits_left = frame_open ? frame_desc.hits - hits_sent : '0;
+  assign hits_left = u_bench.frame_open ? u_bench.frame_desc.hits - u_bench.hits_sent : '0;
   assign records_popped = prefetch_count - RECORD_COUNT_W'(record_count)
       - RECORD_COUNT_W'(prefetch_pending);
   assign side_first_record = stack_records_written + RECORD_COUNT_W'(record_write_s4);
@@ -1604,23 +1444,25 @@ module hrl_emit_order_formal
   always_comb begin
     if (rst_n) begin
       // walk side and room
-      if (frame_open) begin
+      if (u_bench.frame_open) begin
         inv_frame :
-        assert (frame_clusters <= hits_sent && hits_sent <= frame_desc.hits
-                && (frame_clusters == '0) == (hits_sent == '0)
-                && frame_desc.hits <= HIT_COUNT_W'(MAX_HITS)
-                && (!frame_desc.abort || frame_desc.hits == '0));
+        assert (u_bench.frame_clusters <= u_bench.hits_sent
+                && u_bench.hits_sent <= u_bench.frame_desc.hits
+                && (u_bench.frame_clusters == '0) == (u_bench.hits_sent == '0)
+                && u_bench.frame_desc.hits <= HIT_COUNT_W'(MAX_HITS)
+                && (!u_bench.frame_desc.abort || u_bench.frame_desc.hits == '0));
       end
-      if (!frame_open || hits_sent == '0 || hits_sent == frame_desc.hits) begin
-        inv_cluster_closed : assert (!cluster_open);
+      if (!u_bench.frame_open || u_bench.hits_sent == '0
+          || u_bench.hits_sent == u_bench.frame_desc.hits) begin
+        inv_cluster_closed : assert (!u_bench.cluster_open);
       end
-      if (cluster_open) begin
+      if (u_bench.cluster_open) begin
         inv_cluster_open :
-        assert (frame_clusters != '0 && cluster_hits != '0 && !open_collision
-                && open_first_length <= cluster_hits && cluster_hits <= hits_sent);
+        assert (u_bench.frame_clusters != '0 && cluster_hits != '0 && !open_collision
+                && open_first_length <= cluster_hits && cluster_hits <= u_bench.hits_sent);
       end
-      if (first_open) begin
-        inv_first_open : assert (cluster_open && open_first_length == cluster_hits);
+      if (u_bench.first_open) begin
+        inv_first_open : assert (u_bench.cluster_open && open_first_length == cluster_hits);
       end
       if (cluster_seen) begin
         inv_cluster_hits :
@@ -1629,19 +1471,20 @@ module hrl_emit_order_formal
                 && (!open_collision || cluster_hits == 1));
       end
       inv_held :
-      assert (held_frames == HELD_FRAMES_W'(frames_started - frames_out)
-              + HELD_FRAMES_W'(emit_ctl_frame_done) && held_frames <= HELD_FRAMES_W'(EMIT_FRAMES)
-              && 32'(held_stack) == 2 * 32'(held_records)
-              && 32'(held_records) <= RECORD_RING_DEPTH);
+      assert (u_bench.held_frames == HELD_FRAMES_W'(u_bench.frames_started - frames_out)
+              + HELD_FRAMES_W'(u_bench.emit_ctl_frame_done)
+                  && u_bench.held_frames <= HELD_FRAMES_W'(EMIT_FRAMES)
+              && 32'(u_bench.held_stack) == 2 * 32'(u_bench.held_records)
+              && 32'(u_bench.held_records) <= RECORD_RING_DEPTH);
       inv_clusters :
-      assert (clusters_entered - clusters_ended == INDEX_W'(cluster_open)
-              && 32'(unpopped) + 32'(hits_left) <= 32'(held_records)
+      assert (clusters_entered - clusters_ended == INDEX_W'(u_bench.cluster_open)
+              && 32'(unpopped) + 32'(hits_left) <= 32'(u_bench.held_records)
               && RECORD_COUNT_W'(stack_records_written - records_popped)
               <= RECORD_COUNT_W'(unpopped)
               && RECORD_COUNT_W'(prefetch_count - records_popped) <= RECORD_COUNT_W'(2)
               && RECORD_COUNT_W'(prefetch_count - records_popped)
               <= RECORD_COUNT_W'(stack_records_written - records_popped)
-              && RING_W'(clusters_entered) - firsts_ended == RING_W'(first_open)
+              && RING_W'(clusters_entered) - firsts_ended == RING_W'(u_bench.first_open)
               && RING_W'(walker_headers - RING_W'(cluster_ends)) == RING_W'(walker_in_cluster)
               && 32'(unpopped)
               == 32'(RING_W'(RING_W'(clusters_entered) - walk_progress.headers_written))
@@ -1650,7 +1493,8 @@ module hrl_emit_order_formal
       if (!cluster_seen) begin
         inv_unseen :
         assert (clusters_entered == '0 && clusters_ended == '0 && stack_allocated == '0
-                && firsts_ended == '0 && !cluster_open && hit_history == '0 && !k_picked
+                && firsts_ended == '0 && !u_bench.cluster_open && u_bench.hit_history == '0
+                    && !k_picked
                 && walker_headers == '0 && walker_header == '0 && cluster_ends == '0
                 && records_issued == '0 && prefetch_count == '0 && stack_records_written == '0
                 && !acc_entry_seen && items_pushed == INDEX_W'(frames_popped)
@@ -1661,13 +1505,14 @@ module hrl_emit_order_formal
       // stack
       inv_stack_top : assert (stack_top == stack_allocated);
       inv_stack_frames :
-      assert (walk_progress.frames_started == TAG_W'(frames_started)
-              && walk_progress.frames_ended == TAG_W'(frames_started - SEQ_W'(frame_open)));
+      assert (walk_progress.frames_started == TAG_W'(u_bench.frames_started)
+              && walk_progress.frames_ended == TAG_W'(u_bench.frames_started
+                  - SEQ_W'(u_bench.frame_open)));
       if (cluster_seen) begin
         inv_stack_header : assert (stack_header_addr == cluster_header);
         inv_stack_first : assert (stack_first_length == open_first_length);
       end
-      inv_stack_hit : assert (stack_hit_write == hit_history[0]);
+      inv_stack_hit : assert (stack_hit_write == u_bench.hit_history[0]);
       if (stack_hit_write) begin
         inv_stack_hit_addr :
         assert (stack_hit_addr + 1'b1 == stack_top
@@ -1678,57 +1523,46 @@ module hrl_emit_order_formal
       end
       if (stack_header_write_s1) begin
         inv_header_s1 :
-        assert (hit_history[0] && stack_header_addr_s1 == cluster_header
+        assert (u_bench.hit_history[0] && stack_header_addr_s1 == cluster_header
                 && stack_header_data_s1.header.first_length == open_first_length
                 && stack_header_data_s1.header.reserved == '0);
       end
       if (stack_header_write_s2) begin
         inv_header_s2 :
-        assert (hit_history[1] && !stack_header_write_s1 && stack_header_addr_s2 == cluster_header
+        assert (u_bench.hit_history[1] && !stack_header_write_s1
+                && stack_header_addr_s2 == cluster_header
                 && stack_header_data_s2.header.first_length == open_first_length
                 && stack_header_data_s2.header.reserved == '0);
       end
       inv_headers :
       assert (walk_progress.headers_written == firsts_ended - RING_W'(stack_header_write_s1)
               - RING_W'(stack_header_write_s2));
-      if (frame_open) begin
+      if (u_bench.frame_open) begin
         inv_walk_desc :
-        assert (stack_walk_desc == frame_desc && stack_walk_clusters == frame_clusters
-                && frame_desc.frame_seq == frames_started - 1'b1);
+        assert (stack_walk_desc == u_bench.frame_desc
+                && stack_walk_clusters == u_bench.frame_clusters
+                && u_bench.frame_desc.frame_seq == u_bench.frames_started - 1'b1);
       end
       if (stack_summary_push) begin
         inv_summary :
         assert (stack_summary.frame_seq == frames_pushed
-                && frames_pushed == frames_started - SEQ_W'(frame_open) - 1'b1);
+                && frames_pushed == u_bench.frames_started - SEQ_W'(u_bench.frame_open) - 1'b1);
       end else begin
-        inv_pushed : assert (frames_pushed == frames_started - SEQ_W'(frame_open));
+        inv_pushed : assert (frames_pushed == u_bench.frames_started - SEQ_W'(u_bench.frame_open));
       end
 
       // accumulation and record writes
       for (int age = 0; age < HISTORY; age++) begin
-        for (int later = age + 1; later < HISTORY && later < age + WALK_SLOT_CYCLES; later++) begin
-          if (hit_history[age]) begin
-            assert (!hit_history[later]);
-          end
-        end
-      end
-      for (int age = 0; age < 6; age++) begin
-        if (hit_history[age] && (hit_history[5:0] & 6'((1 << age) - 1)) == '0) begin
-          assert (since_hit == GAP_W'(age + 1));
-        end
-      end
-      if (hit_history[5:0] == '0) begin
-        inv_since_none : assert (since_hit == '1);
-      end
-      for (int age = 0; age < HISTORY; age++) begin
-        if (hit_history[age] && (hit_history & HISTORY'((1 << age) - 1)) == '0) begin
-          assert (cluster_open == !end_history[age]);
+        if (u_bench.hit_history[age]
+            && (u_bench.hit_history & HISTORY'((1 << age) - 1)) == '0) begin
+          assert (u_bench.cluster_open == !end_history[age]);
         end
       end
       inv_end_history :
-      assert ((end_history & ~hit_history) == '0 && (end_history[4:0] == '0 || !cluster_open));
+      assert ((end_history & ~u_bench.hit_history) == '0 && (end_history[4:0] == '0
+              || !u_bench.cluster_open));
       inv_acc_valid :
-      assert (acc_valid_s1 == hit_history[0] && acc_valid_s2 == hit_history[1]
+      assert (acc_valid_s1 == u_bench.hit_history[0] && acc_valid_s2 == u_bench.hit_history[1]
               && (!acc_valid_s1 || acc_end_s1 == end_history[0])
               && (!acc_valid_s2 || acc_end_s2 == end_history[1])
               && acc_finish_s3 == end_history[2] && div_valid == end_history[12:3]
@@ -1748,12 +1582,12 @@ module hrl_emit_order_formal
       if (acc_entry_seen) begin
         inv_acc_charge : assert (acc_charge == '0 && cluster_seen);
       end else if (cluster_seen) begin
-        inv_acc_first : assert (hit_history[0] && acc_entry_s1);
+        inv_acc_first : assert (u_bench.hit_history[0] && acc_entry_s1);
       end
-      if (acc_entry_seen && !hit_history[0]) begin
+      if (acc_entry_seen && !u_bench.hit_history[0]) begin
         inv_acc_count : assert (acc_count == cluster_hits && acc_collision == open_collision);
       end
-      if (hit_history[1] || end_history[13:2] != '0) begin
+      if (u_bench.hit_history[1] || end_history[13:2] != '0) begin
         inv_acc_seen : assert (acc_entry_seen);
       end
       if (record_write_s4) begin
@@ -1767,7 +1601,7 @@ module hrl_emit_order_formal
       if (!f_picked) begin
         inv_f_idle :
         assert (!f_walking && !f_ended && !f_pushed && !k_picked
-                && SEQ_W'(watch_seq - frames_out) >= SEQ_W'(frames_started - frames_out));
+                && SEQ_W'(watch_seq - frames_out) >= SEQ_W'(u_bench.frames_started - frames_out));
       end else begin
         inv_f_desc :
         assert (f_desc.frame_seq == watch_seq && f_desc.hits <= HIT_COUNT_W'(MAX_HITS)
@@ -1776,8 +1610,9 @@ module hrl_emit_order_formal
       end
       if (f_walking) begin
         inv_f_walking :
-        assert (frame_open && frame_desc == f_desc && frames_started == watch_seq + 1'b1
-                && f_clusters == frame_clusters
+        assert (u_bench.frame_open && u_bench.frame_desc == f_desc
+                && u_bench.frames_started == watch_seq + 1'b1
+                && f_clusters == u_bench.frame_clusters
                 && INDEX_W'(clusters_entered - f_first_cluster) == INDEX_W'(f_clusters));
       end else if (f_ended && !f_done) begin
         inv_f_clusters :
@@ -1786,8 +1621,8 @@ module hrl_emit_order_formal
       if (f_ended && !f_done) begin
         inv_f_ended :
         assert ((f_clusters == '0) == (f_desc.hits == '0)
-                && SEQ_W'(frames_started - watch_seq) != '0
-                && (frames_started != watch_seq + 1'b1 || !frame_open)
+                && SEQ_W'(u_bench.frames_started - watch_seq) != '0
+                && (u_bench.frames_started != watch_seq + 1'b1 || !u_bench.frame_open)
                 && f_pushed == (frames_pushed != watch_seq));
       end
       if (f_pushed && !f_done) begin
@@ -1799,14 +1634,17 @@ module hrl_emit_order_formal
       end
       if (f_picked && !f_done) begin
         inv_f_room :
-        assert (32'(held_stack) >= 2 * 32'(f_hits_held) && held_records >= f_hits_held
-                && 32'(f_entries) + 2 * 32'(frame_open ? frame_desc.hits - hits_sent : '0)
+        assert (32'(u_bench.held_stack) >= 2 * 32'(f_hits_held)
+                && u_bench.held_records >= f_hits_held
+                && 32'(f_entries) + 2 * 32'(u_bench.frame_open ? u_bench.frame_desc.hits
+                    - u_bench.hits_sent : '0)
                 <= 2 * 32'(f_hits_held)
                 && 32'(INDEX_W'(clusters_entered - f_first_cluster))
-                + 32'(frame_open ? frame_desc.hits - hits_sent : '0) <= 32'(f_hits_held)
+                + 32'(u_bench.frame_open ? u_bench.frame_desc.hits - u_bench.hits_sent : '0)
+                    <= 32'(f_hits_held)
                 && (SEQ_W'(watch_seq - frames_out) <= SEQ_W'(EMIT_FRAMES)
-                || frames_out == watch_seq + 1'b1 && emit_ctl_frame_done)
-                && SEQ_W'(frames_started - watch_seq) <= SEQ_W'(EMIT_FRAMES));
+                || frames_out == watch_seq + 1'b1 && u_bench.emit_ctl_frame_done)
+                && SEQ_W'(u_bench.frames_started - watch_seq) <= SEQ_W'(EMIT_FRAMES));
       end
       if (k_picked) begin
         inv_k :
@@ -1844,16 +1682,17 @@ module hrl_emit_order_formal
                 && b_last == (k_ended && HIT_COUNT_W'(watch_index_b) + 1'b1 == k_size
                 && HIT_COUNT_W'(watch_index_b) >= k_first_length)));
         if (!k_ended) begin
-          inv_k_open_walk : assert (f_walking && cluster_open && k_open);
+          inv_k_open_walk : assert (f_walking && u_bench.cluster_open && k_open);
         end
         if (k_open) begin
           inv_k_last :
           assert (cluster_hits == k_hits && open_collision == k_collision
                   && cluster_header == header_slot
                   && open_first_length == (k_first_known ? k_first_length : k_hits)
-                  && k_first_known == (!first_open || !cluster_open)
+                  && k_first_known == (!u_bench.first_open || !u_bench.cluster_open)
                   && clusters_entered == k_index + 1'b1
-                  && cluster_open == !k_ended && (!frame_open || f_walking || frame_clusters == '0)
+                  && u_bench.cluster_open == !k_ended && (!u_bench.frame_open || f_walking
+                      || u_bench.frame_clusters == '0)
                   && (f_done || k_allocated == HELD_STACK_W'(k_hits) + 1'b1));
         end else if (!f_done) begin
           inv_k_later :
@@ -1914,7 +1753,7 @@ module hrl_emit_order_formal
                   && f_clusters == HIT_COUNT_W'(watch_cluster) + 1'b1
                   && (f_done || SEQ_W'(next_frame - watch_seq - 1'b1) < SEQ_W'(EMIT_FRAMES)))
                   && (k_exited
-                  || SEQ_W'(frames_started - next_frame - 1'b1) < SEQ_W'(EMIT_FRAMES)));
+                  || SEQ_W'(u_bench.frames_started - next_frame - 1'b1) < SEQ_W'(EMIT_FRAMES)));
         end
       end else begin
         inv_k_idle :
@@ -1924,7 +1763,7 @@ module hrl_emit_order_formal
                 && !b_done && a_issued == '0 && b_issued == '0 && !record_next
                 && !record_second);
         if (f_walking) begin
-          inv_k_ahead : assert (frame_clusters <= HIT_COUNT_W'(watch_cluster));
+          inv_k_ahead : assert (u_bench.frame_clusters <= HIT_COUNT_W'(watch_cluster));
         end
       end
 
@@ -1977,7 +1816,7 @@ module hrl_emit_order_formal
         if (walker_state == WALKER_IDLE) begin
           inv_f_idle_headers :
           assert (walker_headers == RING_W'(f_picked ? f_first_cluster : clusters_entered)
-                  && (f_picked || frames_started == watch_seq));
+                  && (f_picked || u_bench.frames_started == watch_seq));
         end else begin
           inv_f_headers :
           assert (f_picked && walker_headers == RING_W'(f_first_cluster) + RING_W'(walker_cluster)
@@ -2065,7 +1904,8 @@ module hrl_emit_order_formal
               && queue_body <= (EMIT_FRAMES_W + 1)'(EMIT_FRAMES)
               && frames_pushed - frames_popped == SEQ_W'(queue_count) + SEQ_W'(queue_read_pending)
               + SEQ_W'(queue_body)
-              && SEQ_W'(frames_pushed - frames_popped) <= SEQ_W'(frames_started - frames_out)
+              && SEQ_W'(frames_pushed - frames_popped) <= SEQ_W'(u_bench.frames_started
+                  - frames_out)
               && queue_head_valid == (queue_count != '0) && queue_read_s1 == queue_read_pending);
       if (f_ended && !f_pushed) begin
         inv_f_summary : assert (stack_summary_push && stack_summary == f_summary);
@@ -2231,7 +2071,8 @@ module hrl_emit_order_formal
       end
       if (f_closed) begin
         inv_f_closed :
-        assert (f_record_out && (f_done || frames_out == watch_seq + 1'b1 && emit_ctl_frame_done));
+        assert (f_record_out && (f_done || frames_out == watch_seq + 1'b1
+                && u_bench.emit_ctl_frame_done));
       end
       if (f_done) begin
         inv_f_done : assert (f_closed);
@@ -2461,7 +2302,7 @@ module hrl_emit_order_formal
     logic                  response_due;
     logic                  settled;
 
-    assign f_walk_end = walk_emit_frame_end && (f_start || f_walking);
+    assign f_walk_end = u_bench.walk_emit_frame_end && (f_start || f_walking);
     assign response_due = response_ready && response_cycles == RESPONSE_W'(RESPONSE_CYCLES);
     assign settled = response_ready && response_cycles >= RESPONSE_W'(SETTLE_CYCLES);
 
@@ -2503,7 +2344,7 @@ module hrl_emit_order_formal
 
     assign headers_read = cluster_ends + INDEX_W'(walker_in_cluster);
     assign f_clusters_end = f_first_cluster + INDEX_W'(f_clusters);
-    assign open_current = cluster_open && headers_read == clusters_entered;
+    assign open_current = u_bench.cluster_open && headers_read == clusters_entered;
     assign window = f_ended && !f_popped;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -2522,7 +2363,7 @@ module hrl_emit_order_formal
         if (f_start) begin
           f_first_hit <= hits_alloc;
         end
-        if (walk_emit_hit_valid) begin
+        if (u_bench.walk_emit_hit_valid) begin
           hits_alloc <= hits_alloc + 1'b1;
         end
         if (hit_read) begin
@@ -2585,8 +2426,8 @@ module hrl_emit_order_formal
         end
 
         // a frame is done only after its clusters and hits have been read
-        assume (32'(INDEX_W'(clusters_entered - headers_read)) <= 32'(held_records)
-                && 32'(COUNT_W'(hits_alloc - hit_reads)) <= 32'(held_records));
+        assume (32'(INDEX_W'(clusters_entered - headers_read)) <= 32'(u_bench.held_records)
+                && 32'(COUNT_W'(hits_alloc - hit_reads)) <= 32'(u_bench.held_records));
       end
     end
 
@@ -2601,7 +2442,7 @@ module hrl_emit_order_formal
         if (32'(age) + 1 < 32'(f_age) && end_history[age]) begin
           ends_since_f = ends_since_f + 1;
         end
-        if (32'(age) + 1 < 32'(f_age) && hit_history[age]) begin
+        if (32'(age) + 1 < 32'(f_age) && u_bench.hit_history[age]) begin
           hits_since_f = hits_since_f + 1;
         end
       end
@@ -2710,7 +2551,8 @@ module hrl_emit_order_formal
           assert (32'(COUNT_W'(hits_alloc - f_first_hit)) + 32'(hits_left) <= 32'(f_hits_held)
                   && 32'(COUNT_W'(hits_alloc - f_first_hit))
                   >= 32'(INDEX_W'(clusters_entered - f_first_cluster))
-                  && (!f_walking || 32'(COUNT_W'(hits_alloc - f_first_hit)) == 32'(hits_sent)));
+                  && (!f_walking
+                      || 32'(COUNT_W'(hits_alloc - f_first_hit)) == 32'(u_bench.hits_sent)));
         end
         if (f_ended && !f_done) begin
           inv_r_later :
@@ -2749,7 +2591,7 @@ module hrl_emit_order_formal
                   <= 32'(INDEX_W'(clusters_entered - f_clusters_end)));
         end
         if (stack_header_write_s1 || stack_header_write_s2) begin
-          inv_r_pending_first : assert (!first_open);
+          inv_r_pending_first : assert (!u_bench.first_open);
         end
         if (f_ended && !f_done && f_age >= 5'd3) begin
           inv_r_headers_written :
@@ -2806,7 +2648,8 @@ module hrl_emit_order_formal
     assign a_last_word = beat && beat_word_a != OUTSIDE && beat_word_a + 1'b1 == a_words;
     assign k_record_word0 = beat && k_picked && !k_record_out && record_beat
         && records_out == k_index;
-    assign f_record_last = beat && f_picked && !f_closed && m_axis_tlast && frames_out == watch_seq;
+    assign f_record_last = beat && f_picked && !f_closed && u_bench.m_axis_tlast
+        && frames_out == watch_seq;
 
     always_ff @(posedge clk) begin
       if (a_seen && !a_written && idstack_write && idstack_write_addr == slot_a
@@ -2822,13 +2665,14 @@ module hrl_emit_order_formal
           && queue_ram_addr == EMIT_FRAMES_W'(EMIT_FRAMES - 1)) begin
         f_queue_write_wrap <= 1'b1;
       end
-      if (hit_is_a && 32'(window_a) + 32'(env_words) > PAYLOAD_WORDS) begin
+      if (hit_is_a && 32'(window_a) + 32'(env.words) > PAYLOAD_WORDS) begin
         a_walk_wrap <= 1'b1;
       end
-      if (hit_is_a && 32'(held_stack) == STACK_RING_DEPTH) begin
+      if (hit_is_a && 32'(u_bench.held_stack) == STACK_RING_DEPTH) begin
         a_walk_full <= 1'b1;
       end
-      if (f_picked && env_start && !frame_open && held_frames == HELD_FRAMES_W'(EMIT_FRAMES)) begin
+      if (f_picked && env.start && !u_bench.frame_open
+          && u_bench.held_frames == HELD_FRAMES_W'(EMIT_FRAMES)) begin
         f_start_full <= 1'b1;
       end
     end

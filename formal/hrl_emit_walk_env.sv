@@ -1,23 +1,12 @@
 // walk side of both emit harnesses, with the payload pointer of each hit picked by the harness
 module hrl_emit_walk_env
   import hrl_pkg::*;
-#(
-    localparam int unsigned GAP_W = 3,
-    localparam int unsigned HELD_FRAMES_W = EMIT_FRAMES_W + 1,
-    localparam int unsigned HELD_STACK_W = STACK_RING_ADDR_W + 1,
-    localparam int unsigned HELD_RECORDS_W = RECORD_RING_ADDR_W + 1
-) (
+  import hrl_emit_formal_pkg::*;
+(
     input  logic                              clk,
     input  logic                              rst_n,
-    input  logic                              env_start,
-    input  frame_desc_t                       env_desc,
-    input  logic                              env_hit,
-    input  logic                              env_close_first,
-    input  logic                              env_second,
-    input  logic                              env_close,
-    input  logic                              env_collision,
+    input  walk_env_t                         env,
     input  payload_ptr_t                      env_ptr,
-    input  logic                              env_end,
     input  logic                              emit_ctl_frame_done,
     input  logic         [   HIT_COUNT_W-1:0] emit_ctl_frame_hits,
     output logic                              walk_emit_frame_start,
@@ -48,8 +37,8 @@ module hrl_emit_walk_env
   // Ring room as ctl grants it. The emitter's own frame_done frees it, which the harness checks
   // hold to the frame record before it.
   assign room = held_frames < HELD_FRAMES_W'(EMIT_FRAMES)
-      && 32'(held_stack) + 2 * 32'(env_desc.hits) <= STACK_RING_DEPTH
-      && 32'(held_records) + 32'(env_desc.hits) <= RECORD_RING_DEPTH;
+      && 32'(held_stack) + 2 * 32'(env.desc.hits) <= STACK_RING_DEPTH
+      && 32'(held_records) + 32'(env.desc.hits) <= RECORD_RING_DEPTH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,9 +59,9 @@ module hrl_emit_walk_env
 
   // frames
   always_comb begin
-    walk_emit_frame = env_desc;
+    walk_emit_frame = env.desc;
     walk_emit_frame.frame_seq = frames_started;
-    if (env_desc.abort) begin
+    if (env.desc.abort) begin
       walk_emit_frame.hits = '0;
     end
     if (!walk_emit_frame_start) begin
@@ -80,18 +69,18 @@ module hrl_emit_walk_env
     end
   end
 
-  assign walk_emit_frame_start = env_start && !frame_open && room;
+  assign walk_emit_frame_start = env.start && !frame_open && room;
 
   always_comb begin
-    assume (env_desc.hits <= HIT_COUNT_W'(MAX_HITS));
-    assume (env_desc.payload_segments <= FRAME_SEGMENTS_W'(FRAME_SEGMENTS_MAX));
+    assume (env.desc.hits <= HIT_COUNT_W'(MAX_HITS));
+    assume (env.desc.payload_segments <= FRAME_SEGMENTS_W'(FRAME_SEGMENTS_MAX));
   end
 
   // since_start is zero in the cycle after the start, so the first hit can come three cycles
   // after the start, in the fourth cycle of the first walk slot
   assign hit_ready = frame_open && hits_sent < frame_desc.hits && since_start >= GAP_W'(2)
       && since_hit >= GAP_W'(WALK_SLOT_CYCLES);
-  assign walk_emit_hit_valid = env_hit && hit_ready;
+  assign walk_emit_hit_valid = env.hit && hit_ready;
   assign frame_last_hit = (hits_sent + 1'b1) == frame_desc.hits;
   assign second_side = cluster_open && !first_open;
 
@@ -101,20 +90,20 @@ module hrl_emit_walk_env
   always_comb begin
     walk_emit_hit = '0;
     walk_emit_hit.entry = !cluster_open;
-    walk_emit_hit.collision = !cluster_open && env_collision;
+    walk_emit_hit.collision = !cluster_open && env.collision;
     walk_emit_hit.side = second_side ? SIDE_SECOND : SIDE_FIRST;
     walk_emit_hit.end_first = !second_side
-        && (walk_emit_hit.collision || frame_last_hit || env_close_first);
+        && (walk_emit_hit.collision || frame_last_hit || env.close_first);
     walk_emit_hit.second_follows = walk_emit_hit.end_first && !walk_emit_hit.collision
-        && !frame_last_hit && env_second;
-    walk_emit_hit.end_cluster = second_side ? (frame_last_hit || env_close)
+        && !frame_last_hit && env.second;
+    walk_emit_hit.end_cluster = second_side ? (frame_last_hit || env.close)
         : (walk_emit_hit.end_first && !walk_emit_hit.second_follows);
     walk_emit_hit.ptr = env_ptr;
   end
 
   // a frame of zero hits passes in one cycle, any other ends after its last hit
   assign walk_emit_frame_end = walk_emit_frame_start ? (walk_emit_frame.hits == '0)
-      : (frame_open && hits_sent == frame_desc.hits && env_end);
+      : (frame_open && hits_sent == frame_desc.hits && env.frame_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
