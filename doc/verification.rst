@@ -645,8 +645,13 @@ latency of the centroid divider and let it return arbitrary quotients, and both 
 every hit a zero position, charge and peak, so record arithmetic is left to the emit
 unit testbench.
 
-The walk side is free within the rules of the unit interface, and both harnesses take it
-from one environment module, ``formal/hrl_emit_walk_env.sv``. A frame carries 0 to
+Both harnesses instantiate one bench, ``formal/hrl_emit_bench.sv``, which holds
+``hrl_emit``, the walk side environment ``formal/hrl_emit_walk_env.sv``, the payload
+model, the list of beats between issue and the port and the spacing checks of the hit
+events. The constants, the ring arithmetic and the frame summary that both need are in
+the package ``formal/hrl_emit_formal_pkg.sv``.
+
+The walk side is free within the rules of the unit interface. A frame carries 0 to
 16 hits, a hit event comes at least five cycles after the previous one and at least
 three cycles after its frame starts, the flags of consecutive hits form legal
 clusters (a collision hit is a cluster of its own and the last hit of a frame closes
@@ -680,8 +685,8 @@ write.
        one cycle after the last beat
      - k-induction of depth 3 with 43 harness invariants
      - proven for every reachable state, queue and ring wrap-around included
-       (8.4 minutes of process time with the machine loaded, 5.0 minutes unloaded on
-       the revision before)
+       (8.2 minutes of process time with the machine loaded, 5.0 minutes unloaded two
+       revisions before)
    * - records
      - the checks of prove, and the watched frame's record fields, its CLUSTERS
        count and the hit and segment counts of its frame_done
@@ -839,30 +844,30 @@ first cycle only, so a reset during traffic is not covered either.
      - result
    * - order prove
      - 1-induction (smtbmc with bitwuzla) with 170 harness invariants and 26 checks
-     - proven for every reachable state (6.2 minutes of process time)
+     - proven for every reachable state (5.4 minutes of process time on this revision)
    * - order cover
      - cover from any state that meets every check (the checks are assumed and reset
        is left out)
-     - every cover reached by step 9 (3.4 minutes of process time)
+     - every cover reached by step 9 (3.0 minutes of process time)
    * - order response_prove
-     - 1-induction (smtbmc with bitwuzla) with the 170 invariants, the 26 checks and the
-       four response assertions (``make formal-emit-response``)
-     - not proved, induction step fails at response_f (13 seconds)
-   * - order response
-     - bounded run from reset, depth 10 (smtbmc with yices, ``make formal-emit-response``)
-     - BOUNDED, no failure in 10 cycles, which cannot reach the bound of 1,690 cycles
-       (2.0 minutes)
+     - 7-induction (smtbmc with bitwuzla) of 27 response invariants and the four response
+       assertions, with the invariants and checks of order prove assumed and five rules on
+       the words the walker reads (see Bounded response)
+     - proven for every reachable state, F's frame record out within 6,874 cycles
+       (13.8 minutes of process time, 21.3 minutes of wall time)
 
-``make formal`` runs the order prove and cover tasks one after the other in one lane and
-the frame prove and cover tasks in a second lane, next to the two walk tasks, so four
-solver processes run at a time. It prints the method of each result. A prove
-task passes only with a k-induction proof and a cover task only with every cover
-reached. A bounded pass prints BOUNDED and any other result FAIL, and both fail the
-target. On this revision all six results were PASS. They were taken with ``make
-formal-emit`` and ``make formal-walk`` run one after the other, so that two solver
-processes ran at a time, with a load average of about 10 from other work on the 8-core
-machine. The emit lanes took 12.8 minutes and the walk tasks 8.6 minutes.
-``make formal`` itself was not run on this revision.
+``make formal`` runs the order prove and cover tasks one after the other in one lane, the
+response task in a second lane and the frame prove and cover tasks in a third, next to the
+two walk tasks, so five solver processes run at a time. It prints the method of each
+result. A prove task passes only with a k-induction proof and a cover task only with every
+cover reached, and the response task passes only if order prove has a proof in the same
+run. A bounded pass prints BOUNDED and any other result FAIL, and both fail the target.
+On this revision ``make formal`` printed PASS for all seven results and took 21.4 minutes,
+with the emit fault run beside it and a load average of about 15 from other work on the
+8-core machine. The response task set that time. The order prove task took 5.4 minutes of
+process time (11.0 minutes of wall time), the order cover task 3.0 (4.9), the frame prove
+task 8.2 (15.7), the walk prove task 9.0 (16.5) and the walk cover task 6.5 (12.0). The
+largest solver process reached 1.4 GB. ``.ci/run`` was not run on this revision.
 
 The covers show that the rules and invariants leave room for the watched entries to
 pass a ring wrap and a full ring. Each needs the watched entry to be written, or
@@ -893,20 +898,129 @@ Bounded response
 ^^^^^^^^^^^^^^^^
 
 Every check above is a safety property, so an emitter that stops sending passes them. The
-order harness therefore also states a bounded response. Once F's walk has ended (the cycle of
-its ``walk_emit_frame_end``), and with m_axis_tready high in that cycle and in every cycle
-after it, A and B leave, both beats of K's record leave and F's frame record leaves within
-RESPONSE_CYCLES cycles. The harness counts the cycles since F's walk ended in
-``response_cycles`` while the output stays ready, and four immediate assertions
-(response_a, response_b, response_k, response_f) check the watched entries once the count
-reaches the bound. They are built only with the harness parameter ``RESPONSE``.
+order harness therefore also proves a bounded response (harness parameter ``RESPONSE``,
+task ``response_prove``). Once F's walk has ended (the cycle of its
+``walk_emit_frame_end``), and with m_axis_tready high in that cycle and in every cycle
+after it, F's frame record leaves within RESPONSE_CYCLES cycles. The harness counts these
+cycles in ``response_cycles``, and four immediate assertions (response_a, response_b,
+response_k, response_f) check A, B, both beats of K's record and F's frame record once the
+count reaches the bound. A, B and K's record leave before F's frame record by the order
+checks.
 
-The bound follows from the ring room. When F's walk ends, F and every frame ahead of it still
-hold their reservation, so at most RECORD_RING_DEPTH hits and EMIT_FRAMES frames must leave
-before F's frame record. Frames walked after F take ring room only as it is freed, so their
-ID stack and record writes, which take the RAM ports ahead of the emitter's reads, also
-number at most three per hit of ring room. Each hit and each frame is charged the cycles
-below, without any overlap between them.
+The proof ranks the work left up to F's frame record. The rank (``work``) is the sum of the
+terms below, each counted from the end of F's walk until F's frame record has left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - weight
+     - lowered by
+   * - hit of F or of a frame before it that the walker has not read
+     - 9 (HIT_WORDS_MAX + 1)
+     - its read, after which its words count as beats
+   * - cluster of F or of a frame before it whose header the walker has not read
+     - 3
+     - the header read, after which the two record beats count
+   * - the cluster the walker is reading
+     - 2
+     - its last hit item, which carries the record beats
+   * - frame up to F that the walker has not left
+     - 3
+     - the frame item, which carries the two frame record beats
+   * - beat of an item in the item queue or of the hit read in the cycle before, up to F's
+       frame item
+     - 1
+     - the beat leaving the port, after its issue as a beat in flight
+   * - beat between issue and the port, up to F's frame record
+     - 1
+     - the beat leaving the port
+   * - frame summary that a frame after F can still push
+     - 1
+     - the push, which takes the frame queue RAM from the walker's read
+
+The response invariants show that the rank never rises once F's walk has ended
+(inv_r_step), that it is at most WORK_MAX (inv_r_work), and that from SETTLE_CYCLES =
+DIV_LATENCY + 6 cycles after the end, by which the headers and cluster records of F and of
+every frame before it are written, no more than STALL_MAX = 5 cycles in a row leave it
+unchanged (inv_r_stall). Such cycles come from the pipeline latencies of emit (a header
+read, the second-side read, the frame queue read, the record fetch, issue to port) and from
+ID stack and record writes of later frames, which take the walker's RAM ports. Then
+response_cycles + (STALL_MAX + 1) x work, less the cycles of the current run, never exceeds
+SETTLE_CYCLES + (STALL_MAX + 1) x WORK_MAX (inv_r_rank), so the rank is zero, and F's frame
+record has left, when response_cycles reaches
+
+RESPONSE_CYCLES = SETTLE_CYCLES + (STALL_MAX + 1) x WORK_MAX + STALL_MAX + 1.
+
+The bound follows from the ring room. When F's walk ends, F and the frames before it that
+have not left hold at most RECORD_RING_DEPTH hits, each cluster holds at least one hit, and
+at most EMIT_FRAMES frames are in emission, so the first four terms are at most 12 x
+RECORD_RING_DEPTH + 3 x EMIT_FRAMES. Frames after F start only as frames before F free their
+room, and at most EMIT_FRAMES of them can be in emission, which bounds the pushes. The item
+queue, the hit in flight from the ID stack and the output pipeline add at most ITEM_DEPTH x
+(HIT_WORDS_MAX + 2) + HIT_WORDS_MAX + 6, and WORK_MAX allows 2 x EMIT_FRAMES for the
+pushes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - WORK_MAX
+     - SETTLE_CYCLES
+     - RESPONSE_CYCLES
+   * - formal (64 records, 64 frames)
+     - 12 x 64 + 5 x 64 + 54 = 1,142
+     - 16
+     - 6,874
+   * - full (4,096 records, 4,096 frames)
+     - 12 x 4,096 + 5 x 4,096 + 54 = 69,686
+     - 20
+     - 418,142
+
+The full-size figure is argued from the same terms and was not run. The rules that the
+response block adds, and why they hold, are listed below. Each is a consequence in the real
+design of the order checks, which the order prove task proves without these rules, so the
+argument does not rest on itself. It is written here and has not been checked by a tool.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule on words the walker reads and on frames before F
+     - follows from
+   * - every hit read has 2 to 8 words
+     - every hit entry is read as written (k_read_a, k_read_b), and the walk side gives
+       each hit 2 to 8 words
+   * - a header read gives a first side of at least one hit that fits the hits handed over
+       and not yet read, less one for each later cluster, and, with a second side, one hit
+       fewer unless the walk is still in that cluster. After F's walk has ended the same
+       holds for the hits up to F's end
+     - each cluster's header is read at its place with its own first length (k_header_word,
+       k_first_entry, k_exit), and each of its hits is read once (k_read_place)
+   * - a second-side hit read that leaves no such hit closes its cluster
+     - the cluster's last hit carries its last flag (k_read_a, k_read_b and the rule on the
+       other hits of K)
+   * - the summary at the head for a frame before F has at least the clusters read in it
+       and none past F's first cluster
+     - summaries reach the walker intact (f_head), and each frame is entered with the
+       headers of the frames before it read (f_exit)
+   * - no frame is done while a cluster or hit of it is unread
+     - the walker leaves a cluster after reading it whole (k_exit) and a frame after its last
+       cluster (f_exit), before the frame record leaves
+
+The response task assumes every check and invariant of the order prove task, which proves
+them, and proves the 27 response invariants and the four response assertions on top of
+them (7-induction). ``make formal`` fails the response result unless the order prove task
+has a proof in the same run.
+
+The order checker runs the same kind of check in simulation as the concurrent assertion
+response_in_time, in every case of ``make test`` and in the emit unit testbench, with a
+tighter bound. The checker counts the cycles with m_axis_tready high and stamps that count
+when each frame's walk ends. Frames end their walk and leave in order, so the oldest frame
+that has ended and not yet left owns the item at the head of the expected stream. The
+assertion fails when that item has not left after its bound in cycles with tready high since
+its frame's walk ended. Cycles with tready low are not counted, so under backpressure it
+checks the bound on ready cycles only. Its bound charges each hit of ring room and each
+frame the cycles below, and it is argued from the design and not proved.
 
 .. list-table::
    :header-rows: 1
@@ -928,49 +1042,28 @@ below, without any overlap between them.
      - the last cluster's record through accumulation, divider, record write and
        prefetch, the beat through issue and the output register, and 7 cycles of margin
 
-RESPONSE_CYCLES is 20 x 64 + 6 x 64 + 10 + 16 = 1,690 cycles at the formal size and
-20 x 4,096 + 6 x 4,096 + 14 + 16 = 106,526 cycles at full size. The sum is an argument
-from the design, and no tool has checked it.
-
-The property is not proved. The task ``response_prove`` (1-induction with smtbmc and
-bitwuzla, with the 170 invariants of the order proof) fails its induction step at
-response_f. No invariant ties the count to the work still ahead of F, and the harness
-leaves every ring word that it does not watch free, so a header other than K's may give
-any first-side length and a summary other than F's any cluster count. A proof needs rules
-that keep every cluster and frame ahead of F well formed and a ranking invariant over the
-walker, the item queue and the output pipeline. The task ``response`` is a bounded run
-from reset (smtbmc with yices, depth 10). It passes and prints BOUNDED. It checks the
-order properties over the first 10 cycles, but 10 cycles are far short of the bound, so
-it cannot reach the four response assertions. ``make formal-emit-response`` runs both
-tasks, outside CI, and fails.
-
-The same check runs in simulation as the concurrent assertion response_in_time of the
-order checker, in every case of ``make test`` and in the emit unit testbench. The
-checker counts the cycles with m_axis_tready high and stamps that count when each frame's
-walk ends. Frames end their walk and leave in order, so the oldest frame that has ended
-and not yet left owns the item at the head of the expected stream. The assertion fails
-when that item has not left after RESPONSE_CYCLES cycles with tready high since its
-frame's walk ended. Cycles with tready low are not counted, so under backpressure it
-checks the bound on ready cycles only. In the emit unit testbench with seed 1, the
-longest wait seen was 21,256 of 106,526 ready cycles in F at full size and 343 of 1,690
-in S at the formal size. In the F cases dense, flow_ring_wrap, rate_n1024, rate_random,
-sequence_wrap and stall_long it was 12,872 (stall_long). These figures come from a copy
-of the checker that also prints the longest wait. The testbench stops a run with no beat and no walk event after
-400,000 cycles, longer than the bound at full size, so a stuck emitter fails
-response_in_time first.
+The checker's bound is 20 x 64 + 6 x 64 + 10 + 16 = 1,690 cycles at the formal size and
+20 x 4,096 + 6 x 4,096 + 14 + 16 = 106,526 cycles at full size. In the emit unit testbench
+with seed 1, the longest wait seen was 21,256 of 106,526 ready cycles in F at full size and
+343 of 1,690 in S at the formal size. In the F cases dense, flow_ring_wrap, rate_n1024,
+rate_random, sequence_wrap and stall_long it was 12,872 (stall_long). These figures come
+from a copy of the checker that also prints the longest wait. The testbench stops a run with
+no beat and no walk event after 400,000 cycles, longer than the checker's bound at full
+size, so a stuck emitter fails response_in_time first.
 
 Deliberate test bugs
 ^^^^^^^^^^^^^^^^^^^^
 
-Five deliberate test bugs in the emit RTL show that the order proof and the order
-checker can fail. Each is a change of one or two lines listed in
+Five deliberate test bugs in the emit RTL show that the order proof, the response proof and
+the order checker can fail. Each is a change of one or two lines listed in
 ``formal/emit_order_faults.md``. ``make formal-emit-faults`` applies each to its own copy
 of ``rtl/``, runs the order prove task on that copy and runs the emit unit testbench there
-in build F with seed 1. A bug that breaks order (E1 to E4) is caught only if the proof
+in build F with seed 1. A bug that breaks order (E1 to E4) is caught only if the order proof
 does not pass and the order checker fails. E5 makes emission stall at the first ID stack
-wrap, which no safety check can see, so it is caught only if the checker's response_in_time
-assertion fails. The testbench runs on past the first failed assertion, because the emit
-checker fails first for E1.
+wrap, which no safety check can see, so the response task also runs on it, and it is caught
+only if the response proof does not pass and the checker's response_in_time assertion
+fails. The testbench runs on past the first failed assertion, because the emit checker
+fails first for E1.
 
 .. list-table::
    :header-rows: 1
@@ -984,7 +1077,7 @@ checker fails first for E1.
      - the first side is read upward (``walker_addr + 1'b1`` in place of
        ``walker_addr - 1'b1``)
      - hit order
-     - not proved, induction step fails at inv_k_first_state
+     - not proved, induction step fails at inv_k_first_state and k_read_place
      - hit_once_in_order at beat 8: word 0 of the hit starting at 0x000d expected,
        a word of another hit seen
    * - E2
@@ -998,7 +1091,7 @@ checker fails first for E1.
      - a frame is finished as soon as its summary is at the head, whatever its
        cluster count (``frame_finished = frames_read_valid``)
      - frame order
-     - not proved, induction step fails at f_exit and k_pop_order
+     - not proved, induction step fails at k_pop_order
      - hit_once_in_order: word 0 of the hit starting at 0x0100 expected, a frame
        record beat (0xf0080001...) seen
    * - E4
@@ -1013,11 +1106,13 @@ checker fails first for E1.
        the first side, ``&& (walker_next != '0)`` on the second), so emission stops at
        the first ring wrap that puts a hit there
      - response
-     - proved (PASS), because a stall breaks no safety check
+     - order proof proved (PASS), because a stall breaks no safety check. Response proof
+       not proved, induction step fails at inv_r_stall
      - response_in_time: 106,526 ready cycles after the walk of its frame ended, a hit at
        the head of the expected stream had not left. No other assertion failed
 
-All five are caught, E1 to E4 by the proof and the checker and E5 by the checker alone.
+All five are caught, E1 to E4 by the order proof and the checker and E5 by the response
+proof and the checker.
 E4 is the last fault of the review below, and E5 extends its fifth fault, which stopped
 only the second-side reads at slot 0, to the first side. With the earlier windows of
 eight words the order prove task passes on E4 (1-induction), and with windows of
@@ -1026,9 +1121,9 @@ induction step at the named assertion, not a trace from reset. A bounded check o
 order harness from reset on E1 reached cycle 12 after 5 minutes with smtbmc and cycle
 10 after about a minute with abc bmc3, each cycle taking about twice as long as the one
 before, short of the 15 to 20 cycles that these bugs need. The trace from reset
-therefore comes from the testbench. The response tasks were not run on E5, because
-they do not pass on the unchanged RTL either. The fault run took 16 minutes on this
-revision, most of it the order prove task on E5.
+therefore comes from the testbench. The fault run took 27.6 minutes on this revision beside
+``make formal``, most of it the order prove and response tasks on E5 (9 and 10 minutes of
+wall time).
 
 Review of the order proof
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1069,17 +1164,16 @@ was run on each.
        watched hit's length, not proved (induction step fails at inv_a_issued)
      - fails in seeds 1 to 3 (first mismatch at beat 158)
 
-The two faults that the proof missed show two limits of the harness. The first remains,
-and the second has been closed:
+The two faults that the proof missed show two limits of the harness. Both have since been
+closed:
 
-- Every check is a safety property. A watched hit leaves at most once and in order,
-  but nothing requires it to leave, so an emit that stops sending passes. The harness
-  now states a bounded response for A, B, K's record and F's frame record, but it is
-  not proved (Bounded response). That every hit leaves is checked in simulation by the
-  order checker's response_in_time assertion, which fails on the stop at the ID stack
-  wrap (E5 of the deliberate test bugs), by the drain measurement of every case and by
-  the cycle watchdog of the testbenches. The walk proof shows release within 5n
-  cycles on the walk side only.
+- Every check of the order proof is a safety property. A watched hit leaves at most once
+  and in order, but nothing requires it to leave, so an emit that stops sending passes.
+  The response task now proves that F's frame record, and A, B and K's record before it,
+  leave within a bound once F's walk has ended (Bounded response), and it does not pass
+  on the stop at the ID stack wrap (E5 of the deliberate test bugs). In simulation the
+  order checker's response_in_time assertion checks a tighter bound, and the walk proof
+  shows release within 5n cycles on the walk side.
 - The harness assumed that no unwatched hit lies within eight words after a watched
   one, so a hit that starts right after a short watched hit, as every hit does in a
   real payload, was outside the proof. The windows of A and B have since been made

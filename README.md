@@ -128,9 +128,9 @@ was run on.
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 348 line points, 99.6% of 568 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived. M35 left the table when the collision select of commit removed its line, and M42 was drawn in its place | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| CI run, clean clone, empty HOME | passed in 1,542 s on this 8-core machine with nothing else running (1,482 s in the CI of the landing before) | under 30 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | on 204c6bb, before the response proof joined make formal, not rerun: passed in 1,542 s on this 8-core machine with nothing else running (1,482 s in the CI of the landing before) | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
-| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; E1 to E4 of `formal/emit_order_faults.md` each stop the proof, and E5, a stall at the ID stack wrap, passes it and fails the order checker's response assertion. The bounded response of the watched entries (1,690 cycles) is not proved: its induction fails, and a bounded run reached 10 cycles from reset. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults`, `make formal-emit-response` |
+| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal passed on this revision in 21.4 minutes on the loaded machine, the response task the longest (13.8 minutes of process time). See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | synthesis, F, full size | 68,517 cells, 104 macros, 213,129 um2, worst setup slack +404.2 ps (an APB read), +794.2 ps register to register, worst clock-gate enable +1,074.3 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S, full size | 58,859 cells, 60 macros, 112,412 um2, worst setup slack +438.5 ps, +841.8 ps register to register, worst clock-gate enable +1,108.7 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
@@ -270,26 +270,26 @@ must stay below 40,000.
   flops without a gate, so the walk proof checks the walk's gate outputs
   (a_walk_bank_gate_exact) but not that each access meets an open gate,
   which the bound assertions check in simulation alone.
-- The emit order proof is a safety proof. An independent review showed two
-  gaps with faults that passed it (doc/verification.rst, Review of the order
-  proof). Nothing in it requires a watched hit to leave, so an emit that
-  stops at an ID stack wrap passes (E5 of `formal/emit_order_faults.md`).
-  The order harness states the bounded response of the watched entries, but
-  it is not proved. Its induction step fails, because no invariant ties the
-  cycle count to the work ahead and the ring words that are not watched are
-  free, and the bounded run from reset (10 cycles) is far shorter than the
-  bound of 1,690 cycles (doc/verification.rst, Bounded response). Progress is
-  checked in simulation instead, by the order checker's response_in_time
-  assertion, which catches E5, and by the walk proof, the drain checks and
-  the cycle watchdog. The bound itself is argued from the design and not
-  checked by a tool. At full size it is 106,526 ready cycles, five times the
-  longest wait seen in the emit unit testbench, so the assertion catches an
-  emitter that stops but not one that is merely slow. The second gap, windows of eight
-  words that kept every other hit from starting right after a short watched
-  hit, is closed. The windows are now exactly as long as the watched hits,
-  and the proof fails on the fault that drops a short hit followed right
-  after by the next hit of its cluster (E4 of
-  `formal/emit_order_faults.md`).
+- The bounded response of emit (make formal, emit order response_prove) is
+  proved with a bound of 6,874 ready cycles at the formal size, four times the
+  1,690 cycles that the order checker's response_in_time assertion checks in
+  simulation. The proof's rank charges every read, pop and beat the same
+  number of cycles, so its bound is loose. The tighter bound, 106,526 ready
+  cycles at full size against 418,142 for the proved terms, is argued from
+  the design and not proved, and the assertion still catches an emitter that
+  stops but not one that is merely slow. The response proof assumes the
+  results of the order proof and five rules on the words the walker reads.
+  They follow from the order checks in the real design by an argument that
+  no tool checks (doc/verification.rst, Bounded response). The response task
+  is the longest of make formal (21.3 minutes of wall time on the loaded
+  machine), and the CI run was not repeated with it.
+  An independent review of the order proof showed two gaps with faults that
+  passed it (doc/verification.rst, Review of the order proof). Both are
+  closed. The stop at an ID stack wrap (E5 of `formal/emit_order_faults.md`)
+  passes the order proof and stops the response proof, and the windows of
+  the watched hits are exactly as long as the hits, so the proof fails on
+  the fault that drops a short hit followed right after by the next hit of
+  its cluster (E4).
 - The emit order proof (make formal, emit order prove) covers build F at the
   formal size, hits of zero position, charge and peak, one reset at the start
   and the run until the 65,537th frame after reset starts, because the
