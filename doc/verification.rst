@@ -854,7 +854,7 @@ first cycle only, so a reset during traffic is not covered either.
        assertions, with the invariants and checks of order prove assumed and five rules on
        the words the walker reads (see Bounded response)
      - proven for every reachable state, F's frame record out within 6,874 cycles
-       (13.8 minutes of process time, 21.3 minutes of wall time)
+       (15.4 minutes of process time, 17.0 minutes of wall time)
 
 ``make formal`` runs the order prove and cover tasks one after the other in one lane, the
 response task in a second lane and the frame prove and cover tasks in a third, next to the
@@ -864,7 +864,12 @@ cover reached, and the response task passes only if order prove has a proof in t
 run. A bounded pass prints BOUNDED and any other result FAIL, and both fail the target.
 On this revision ``make formal`` printed PASS for all seven results and took 21.4 minutes,
 with the emit fault run beside it and a load average of about 15 from other work on the
-8-core machine. The response task set that time. The order prove task took 5.4 minutes of
+8-core machine. The response task set that time. After that run the rule on the cluster
+counts of frames before F was corrected, because the walker clears walker_cluster only as
+it leaves IDLE and counts a cluster only once it has left it, so the rule as first written
+did not hold in IDLE or inside the last cluster before F. The response task was then run
+alone on the corrected harness and passed again (15.4 minutes of process time, 17.0
+minutes of wall time). The other tasks do not read the response block. The order prove task took 5.4 minutes of
 process time (11.0 minutes of wall time), the order cover task 3.0 (4.9), the frame prove
 task 8.2 (15.7), the walk prove task 9.0 (16.5) and the walk cover task 6.5 (12.0). The
 largest solver process reached 1.4 GB. ``.ci/run`` was not run on this revision.
@@ -999,8 +1004,8 @@ argument does not rest on itself. It is written here and has not been checked by
    * - a second-side hit read that leaves no such hit closes its cluster
      - the cluster's last hit carries its last flag (k_read_a, k_read_b and the rule on the
        other hits of K)
-   * - the summary at the head for a frame before F has at least the clusters read in it
-       and none past F's first cluster
+   * - the summary at the head for a frame before F has at least the clusters the walker
+       has entered in it, and no more than reach F's first cluster
      - summaries reach the walker intact (f_head), and each frame is entered with the
        headers of the frames before it read (f_exit)
    * - no frame is done while a cluster or hit of it is unread
@@ -1009,7 +1014,8 @@ argument does not rest on itself. It is written here and has not been checked by
 
 The response task assumes every check and invariant of the order prove task, which proves
 them, and proves the 27 response invariants and the four response assertions on top of
-them (7-induction). ``make formal`` fails the response result unless the order prove task
+them (7-induction). Before the rank was written, abc pdr ran for 50 minutes on the response
+task of the harness before, with its bound of 1,690 cycles, and found no proof. ``make formal`` fails the response result unless the order prove task
 has a proof in the same run.
 
 The order checker runs the same kind of check in simulation as the concurrent assertion

@@ -2340,11 +2340,13 @@ module hrl_emit_order_formal
     logic [INDEX_W-1:0] headers_read;
     logic [INDEX_W-1:0] f_clusters_end;
     logic               open_current;
+    logic               cluster_inside;
     logic               window;
 
     assign headers_read = cluster_ends + INDEX_W'(walker_in_cluster);
     assign f_clusters_end = f_first_cluster + INDEX_W'(f_clusters);
     assign open_current = u_bench.cluster_open && headers_read == clusters_entered;
+    assign cluster_inside = walker_in_cluster && walker_state != WALKER_NEXT;
     assign window = f_ended && !f_popped;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -2418,10 +2420,13 @@ module hrl_emit_order_formal
           assume (idstack_read_data.hit.last);
         end
 
-        // a frame before F has at least the clusters read in it and none past F's first
-        if (queue_head_valid && f_picked && !f_popped && frames_popped != watch_seq) begin
-          assume (queue_head.clusters >= walker_cluster
-                  && 32'(queue_head.clusters - walker_cluster)
+        // A frame before F has at least the clusters entered in it and none past F's first. The
+        // walker counts a cluster in walker_cluster only once it has left it, and it clears the
+        // count only as it leaves IDLE.
+        if (queue_head_valid && f_picked && !f_popped && frames_popped != watch_seq
+            && walker_state != WALKER_IDLE) begin
+          assume (32'(queue_head.clusters) >= 32'(walker_cluster) + 32'(cluster_inside)
+                  && 32'(queue_head.clusters) - 32'(walker_cluster) - 32'(cluster_inside)
                   <= 32'(INDEX_W'(f_first_cluster - headers_read)));
         end
 
