@@ -691,8 +691,8 @@ write.
      - the checks of prove, and the watched frame's record fields, its CLUSTERS
        count and the hit and segment counts of its frame_done
      - k-induction of depth 3 with 63 harness invariants
-     - proven for every reachable state (``make formal-emit-full``, 24.7 minutes of
-       process time with the machine loaded, 13 minutes unloaded on the revision before)
+     - proven for every reachable state (``make formal-emit-full``, 22.2 minutes of
+       process time with the machine loaded, 13 minutes unloaded two revisions before)
    * - cover
      - a watched frame of three hits in two clusters, the first with both sides
      - cover of a directed run
@@ -700,8 +700,8 @@ write.
    * - cover_frame
      - the same run to the start of the second cluster and to the frame record
      - cover of a directed run
-     - reached in cycles 30 and 37 (``make formal-emit-full``, 17.3 minutes with the
-       machine loaded, 12 minutes unloaded on the revision before)
+     - reached in cycles 30 and 37 (``make formal-emit-full``, 17.0 minutes with the
+       machine loaded, 12 minutes unloaded two revisions before)
 
 Order of hits and clusters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1129,7 +1129,9 @@ order harness from reset on E1 reached cycle 12 after 5 minutes with smtbmc and 
 before, short of the 15 to 20 cycles that these bugs need. The trace from reset
 therefore comes from the testbench. The fault run took 27.6 minutes on this revision beside
 ``make formal``, most of it the order prove and response tasks on E5 (9 and 10 minutes of
-wall time).
+wall time). After the rule correction described under Order of hits and clusters, E5 was
+run again alone (``formal/emit_order_faults.py E5``) and was caught the same way, the
+response proof failing at inv_r_stall, in 22.9 minutes.
 
 Review of the order proof
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -307,7 +307,8 @@ must stay below 40,000.
 - The proof of the watched frame's record (emit task records, 13 minutes
   unloaded) and the cover that runs a watched frame to its frame record (emit
   task cover_frame, 12 minutes unloaded) run with make formal-emit-full, not
-  in CI. Both passed on this revision.
+  in CI. Both passed on this revision, in 22 and 17 minutes of process time
+  with the machine loaded.
 - The cell banks use 11 of the 39 bits of their fakeram7_2048x39 macros,
   because every smaller shape needs at least eight
   macros for 2,048 words and costs more once the placement halo is counted.
