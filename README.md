@@ -136,8 +136,8 @@ was run on.
 | synthesis, F, full size | 68,517 cells, 104 macros, 213,129 um2, worst setup slack +404.2 ps (an APB read), +794.2 ps register to register, worst clock-gate enable +1,074.3 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S, full size | 58,859 cells, 60 macros, 112,412 um2, worst setup slack +438.5 ps, +841.8 ps register to register, worst clock-gate enable +1,108.7 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 109.9 ps (F hitbuf, the walk's pointer-table request); register to register at least +805.2 ps. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
-| power, F, slow corner, 480 MHz | on 451af40, before this revision's RTL changes, not rerun: 17.7 mW at 10% load, 27.5 mW at full load; macros 81.0% and 82.4% of it (13.4 mW of macro leakage). The revision before, with the RAMs clocked through the walk and while held, took 23.5 and 69.2 mW | printed | `make power` |
-| power, S, slow corner, 480 MHz | on 451af40 as for F: 10.6 mW at 10% load, 14.6 mW at full load; macros 76.1% and 75.0% of it (7.7 mW of macro leakage). The revision before took 13.3 and 46.3 mW | printed | `make power` |
+| power, F, slow corner, 480 MHz | on 204c6bb: 17.7 mW at 10% load and 27.4 mW at full load, of which the macros take 81.0% and 82.5% (13.4 mW of macro leakage). On 451af40, before this revision's RTL changes, 17.7 and 27.5 mW, and on the revision before it, with the RAMs clocked through the walk and while held, 23.5 and 69.2 mW | printed | `make power` |
+| power, S, slow corner, 480 MHz | on 204c6bb: 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.0% and 75.1% (7.7 mW of macro leakage). On 451af40 also 10.6 and 14.6 mW, and on the revision before it 13.3 and 46.3 mW | printed | `make power` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
 | layout, every other unit of F and S | not run | as for the loop | `make pnr` |
 | gate-level test from X, full-size netlists of `make synth` | On this revision, smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. On revision 1159b63, before the walk, commit, ctl and emit changes of this revision, flow_ring_wrap_short also passed (16,910 output beats in F, 16,620 in S), and it was not rerun. flow_ring_wrap_short takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 28 and 25 minutes of Icarus, so make gls takes about an hour. Five output ports forced unknown in throwaway runs each failed it. No routed netlist has been run | PASS, control outputs known from the first cycle of reset | `make gls` |
