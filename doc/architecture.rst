@@ -994,8 +994,8 @@ Unit synthesis
 ^^^^^^^^^^^^^^
 
 ``make -C syn synth-F_ingest`` and the like synthesize one unit alone and
-time it at WC with ideal clocks against the table. The loop figures are
-from the synthesis step of its layout run, timed in the same way.
+time it at WC with ideal clocks against the table. The figures of the F
+loop are from the synthesis step of its layout run, timed in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -1036,6 +1036,12 @@ from the synthesis step of its layout run, timed in the same way.
      - 0
      - 1,085.8
      - 146.3
+   * - S
+     - loop
+     - 31,885
+     - 32
+     - 968.6
+     - 164.5
    * - S
      - ingest
      - 6,570
@@ -1167,9 +1173,94 @@ removal only after it is buffered.
      - ingest 641.3, emit 1,124.5, ctl 368.5
      -
 
-The figures of ingest and hitbuf are from the table of this revision. Those
-of emit and ctl are from the revision before the select class and the skew
-allowance, whose rows at emit and ctl are unchanged.
+The figures of ingest, hitbuf and emit are from the table of this revision.
+Those of ctl are from the revision before the select class and the skew
+allowance, whose rows at ctl are unchanged.
+
+Unit floorplans
+^^^^^^^^^^^^^^^
+
+The floorplan sizes the core of a unit as its standard cell area after
+synthesis plus the area of its macros in their LEF views, divided by the
+core utilization. The LEF area of a fakeram7 macro is 1% (2048x39), 2%
+(256x32) and 5% (128x64) above the Liberty area that the synthesis report
+gives. The table below is computed from the unit synthesis of this revision
+before the core is snapped to the rows, and the halo column holds the area of
+the macros with their halos of 5 um and 2 um. The floorplan of the F loop
+gave a core of 127,676 um2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - unit
+     - macros
+     - macro area (um2)
+     - standard cell area (um2)
+     - core at 50% (um2)
+     - macros with halos (um2)
+   * - F
+     - loop
+     - 16 of 2048x39, 16 of 128x64
+     - 59,970
+     - 3,934
+     - 127,808
+     - 93,733
+   * - F
+     - ingest
+     - 24 of 256x32
+     - 8,427
+     - 976
+     - 18,805
+     - 20,269
+   * - F
+     - hitbuf
+     - 24 of 2048x39, 8 of 256x32
+     - 84,096
+     - 735
+     - 169,662
+     - 130,940
+   * - F
+     - emit
+     - 16 of 2048x39
+     - 54,192
+     - 2,799
+     - 113,981
+     - 82,789
+   * - S
+     - loop
+     - 16 of 2048x39, 16 of 128x64
+     - 59,970
+     - 3,895
+     - 127,730
+     - 93,733
+   * - S
+     - ingest
+     - 16 of 128x64
+     - 5,778
+     - 834
+     - 13,224
+     - 10,945
+   * - S
+     - emit
+     - 12 of 2048x39
+     - 40,644
+     - 2,404
+     - 86,095
+     - 62,092
+
+Only hitbuf has a larger core than the loop, by a third, and detailed routing
+of the loop already peaks at 21.6 GB of the machine's 23 GB. Its macros with
+halos take more area than the whole core of the loop, so no utilization
+brings hitbuf down to the loop's die with the halos of the config. Packed
+without gaps and with every halo inside the core, eight columns of three
+payload macros and a column of the eight small macros need at least
+133,600 um2 (63.5% utilization, aspect ratio 1.96). With side halos of 3 um,
+twelve columns of two payload macros above a row of the small macros fit in
+122,400 um2, less than the loop's core, and the 6 um channels keep 2 um of
+rows beside the platform's 2 um row halo. The halos of F ingest take more
+than its own core at 50%. None of these floorplans has been run, so hitbuf
+and ingest keep the utilization of the config.
 
 Layout runs
 ^^^^^^^^^^^

@@ -241,6 +241,12 @@ must stay below 40,000.
   placement with the 5 um halos. The layout report does not check slew.
   The earlier attempts at 128 hits a frame, whose size is now gone, are
   recorded in the history of this file.
+- At 50% utilization the core of hitbuf (F) would be 169,662 um2, a third
+  larger than the loop's, whose detailed routing peaks at 21.6 GB of the
+  machine's 23 GB. Its macros with their 5 um and 2 um halos take more area
+  than the loop's whole core, so a denser core alone cannot bring its die
+  down to the loop's. Side halos of 3 um would do so by calculation, but no
+  floorplan of hitbuf has been run (doc/architecture.rst, Unit floorplans).
 - The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
   from the logic each driver has before the port, not from a timed layout of
   the neighbors. With ideal clocks every row is met, but the commit
