@@ -142,7 +142,10 @@ was run on.
 | power, F, slow corner, 480 MHz | on 204c6bb: 17.7 mW at 10% load and 27.4 mW at full load, of which the macros take 81.0% and 82.5% (13.4 mW of macro leakage). On 451af40, before this revision's RTL changes, 17.7 and 27.5 mW, and on the revision before it, with the RAMs clocked through the walk and while held, 23.5 and 69.2 mW | printed | `make power` |
 | power, S, slow corner, 480 MHz | on 204c6bb: 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.0% and 75.1% (7.7 mW of macro leakage). On 451af40 also 10.6 and 14.6 mW, and on the revision before it 13.3 and 46.3 mW | printed | `make power` |
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
-| layout, every other unit of F and S | not run | as for the loop | `make pnr` |
+| layout, ctl of F at full size (registers, sequencing, reset synchronizer) | routed on revision 143df88, whose ctl RTL and settings are this revision's. 3,477 cells after synthesis, 4,312 routed, 581.4 um2, no macro. 0 router violations. WC setup +83.4 ps, hold +53.6 ps, recovery +1,485.3 ps, removal +119.4 ps. BC setup +206.4 ps, hold +13.6 ps, recovery +1,795.4 ps, removal +52.1 ps. Flow 2,042 s, detailed routing 13:15 at a peak of 2.6 GB | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_ctl`, `make -C syn pnr-report` |
+| layout, ctl of S at full size | routed on revision 143df88 as F. 3,577 cells after synthesis, 4,384 routed, 592.1 um2. 0 router violations. WC setup +56.9 ps, hold +53.4 ps, recovery +1,341.9 ps, removal +114.4 ps. BC setup +177.1 ps, hold +15.2 ps, recovery +1,753.0 ps, removal +55.7 ps. Flow 1,383 s, detailed routing 15:22 at 2.4 GB | as for ctl of F | `make -C syn pnr-S_ctl` |
+| layout, ingest of F at full size | not routed. At 50% utilization macro placement found no room for the standard cells beside the halos of the 24 commit-queue macros (MPL-0065). At 25% (revision 143df88) detailed routing went from 1,977 to 3 violations in four iterations over 66 minutes at a peak of 10.2 GB, and was then killed by the kernel when the loop's routing ran beside it and the machine ran out of memory | as for ctl of F | `make -C syn pnr-F_ingest` |
+| layout, emit and hitbuf of F, loop, ingest and emit of S | not run | as for ctl of F | `make pnr` |
 | timing of the assembled block, hrl_top over the unit netlists | F: only ctl is routed on a matching revision (143df88), its reference flop at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC). After clock tree synthesis, with estimated parasitics, the reference flops of ingest and the loop arrive at 347.5 to 362.7 and 751.2 to 788.9 ps (WC), 208.7 to 218.9 and 533.7 to 562.7 ps (BC), so the skew between ctl, ingest and the loop is 223 to 649 ps at WC and 141 to 485 ps at BC. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
 | gate-level test from X, full-size netlists of `make synth` | On this revision, smoke, record_mix and flow_ring_wrap_short PASS in both builds (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short ran after the other two, in a run of its own. It takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 36 and 33 minutes of Icarus with other jobs running, so make gls takes over an hour. Five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
 | gate-level test from X, hrl_top over the synthesized netlists of its units | On this revision, F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it now holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
