@@ -120,11 +120,11 @@ was run on.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 279 passed, 0 failed: every case of both builds with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches, before the spec cases and the port checks of the testbench. With them, every case of both builds (69 each) passed, with the four runs from all-zero and all-one state and the model self-tests. The other label checks and the unit benches were not rerun. The eight stress cases bring each build to 77 cases. After they were merged, 15 cases of each build (smoke, random_mix, reset_fill, double_abort, ctl_drain_clear, the two spec cases and the eight stress cases) passed with their label checks, 12 of them also from all-zero and all-one state, and the model self-tests passed. The other 62 cases of each build and the unit benches were not rerun on this revision | all pass | `make test` |
+| top-level cases against the model, both builds | 319 passed, 0 failed: every case of both builds (77 each) with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| STATUS bits and counters under traffic | 328,628 STATUS reads and 444,803 counter and drain register reads in 134 runs, each checked at its access phase against the port-event rules of the specification, no mismatch. ctl_drain_clear: every DRAIN_MAX write that meets a drain end keeps the drain, 164 writes in each build | no mismatch | `make test` |
+| STATUS bits and counters under traffic | 358,675 STATUS reads and 466,261 counter and drain register reads in 154 runs, each checked at its access phase against the port-event rules of the specification, no mismatch. ctl_drain_clear: every DRAIN_MAX write that meets a drain end keeps the drain, 164 writes in each build | no mismatch | `make test` |
 | enabled-flop fraction at 10% input load | 5.01% (F), 4.25% (S) | at most 15% | `make test` (power_low) |
 | enabled-flop fraction at full load | 11.68% (F), 10.11% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
