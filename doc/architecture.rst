@@ -1404,11 +1404,23 @@ ingest is laid out at 25%.
 Layout runs
 ^^^^^^^^^^^
 
-The loop of F was laid out on revision ae5cf61, whose loop RTL and budget
-rows are those of this revision (``make -C syn pnr-F_loop``). It reached
-detailed routing with 31,930 standard cells and 32 macros after synthesis
-and a core of 127,676 um2. After global routing its worst setup slack at WC
-was +3.31 ps, on the path from a cell bank read to the store_cell_rdata port
-budget, and its worst hold slack at BC +26.66 ps. The run was stopped after
-the first iteration of detailed routing (1:04:15, 12,577 violations, a peak
-of 21.6 GB). No other unit has been laid out.
+The ctl units of both builds are routed on revision 143df88, whose ctl RTL
+and config settings are those of this revision, with every check of the
+layout report met at both corners (README, Measured results). Their
+detailed routing needs 2.6 GB and about a quarter of an hour.
+
+The loop of F was laid out twice with this revision's loop RTL, on ae5cf61
+and on afa3285 (the hold margin), both times at a core of 127,676 um2. After
+global routing the worst setup slack at WC was +3.31 ps and +7.38 ps, on the
+path from a cell bank read to the store_cell_rdata port budget. The first
+iteration of detailed routing took 1:04:15 and 1:11:15 with 12,577 and 12,934
+violations and a peak of 21.6 and 21.3 GB, against 31 minutes on an earlier
+loop run with nothing else on the machine. Both runs were stopped in the
+second iteration, so that the rest of the session's work could run. The
+loop's layout therefore needs a session with the machine to itself.
+
+The ingest of F failed macro placement at 50% (MPL-0065) and was laid out
+at 25%. Its detailed routing went from 1,977 to 3 violations in four
+iterations over 66 minutes, at a peak of 10.2 GB, and was killed by the
+kernel when the loop's routing ran beside it and the machine ran out of
+memory. Every other unit of both builds is still to be laid out.

@@ -141,7 +141,7 @@ was run on.
 | synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 109.9 ps (F hitbuf, the walk's pointer-table request); register to register at least +805.2 ps. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
 | power, F, slow corner, 480 MHz | on 204c6bb: 17.7 mW at 10% load and 27.4 mW at full load, of which the macros take 81.0% and 82.5% (13.4 mW of macro leakage). On 451af40, before this revision's RTL changes, 17.7 and 27.5 mW, and on the revision before it, with the RAMs clocked through the walk and while held, 23.5 and 69.2 mW | printed | `make power` |
 | power, S, slow corner, 480 MHz | on 204c6bb: 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.0% and 75.1% (7.7 mW of macro leakage). On 451af40 also 10.6 and 14.6 mW, and on the revision before it 13.3 and 46.3 mW | printed | `make power` |
-| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision ae5cf61, whose loop RTL, config, SDC delays and budget rows are those of this revision: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps (a bank read to the store_cell_rdata port budget). After global routing WC setup +3.31 ps (the same path), BC hold +26.66 ps, removal +9.00 ps. First iteration of detailed routing 1:04:15 with 12,577 violations at a peak of 21.6 GB, stopped at the start of the second to free the machine for the CI run before the landing. A first try at 60% utilization found no legal macro placement | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make pnr` (run F_loop) |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision afa3285, whose loop RTL and settings are this revision's: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps, after global routing +7.38 ps (a bank read to the store_cell_rdata port budget). The first iteration of detailed routing took 1:11:15 with 12,934 violations at a peak of 21.3 GB, and the run was stopped in the second. The run before, on ae5cf61, stopped at the same point (+3.31 ps after global routing, 1:04:15, 12,577 violations, 21.6 GB) | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
 | layout, ctl of F at full size (registers, sequencing, reset synchronizer) | routed on revision 143df88, whose ctl RTL and settings are this revision's. 3,477 cells after synthesis, 4,312 routed, 581.4 um2, no macro. 0 router violations. WC setup +83.4 ps, hold +53.6 ps, recovery +1,485.3 ps, removal +119.4 ps. BC setup +206.4 ps, hold +13.6 ps, recovery +1,795.4 ps, removal +52.1 ps. Flow 2,042 s, detailed routing 13:15 at a peak of 2.6 GB | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_ctl`, `make -C syn pnr-report` |
 | layout, ctl of S at full size | routed on revision 143df88 as F. 3,577 cells after synthesis, 4,384 routed, 592.1 um2. 0 router violations. WC setup +56.9 ps, hold +53.4 ps, recovery +1,341.9 ps, removal +114.4 ps. BC setup +177.1 ps, hold +15.2 ps, recovery +1,753.0 ps, removal +55.7 ps. Flow 1,383 s, detailed routing 15:22 at 2.4 GB | as for ctl of F | `make -C syn pnr-S_ctl` |
 | layout, ingest of F at full size | not routed. At 50% utilization macro placement found no room for the standard cells beside the halos of the 24 commit-queue macros (MPL-0065). At 25% (revision 143df88) detailed routing went from 1,977 to 3 violations in four iterations over 66 minutes at a peak of 10.2 GB, and was then killed by the kernel when the loop's routing ran beside it and the machine ran out of memory | as for ctl of F | `make -C syn pnr-F_ingest` |
@@ -233,28 +233,23 @@ must stay below 40,000.
 
 ## Known issues
 
-- No unit of either build has a routed layout, so this revision is a release
-  candidate. The layout is now made unit by unit at full size. The first
-  run, the loop of F, reached detailed routing with positive slack at both
-  corners (WC setup +3.31 ps after global routing), and its first routing
-  iteration took 1:04:15 and a peak of 21.6 GB, twice as long as the same
-  iteration of the loop on the revision before (31 minutes and 13,191
-  violations), which routed clean in 1:21:44 of detailed routing at a peak
-  of 21.2 GB.
-  The run was stopped to free the machine for the CI run, so the router's
-  DRC and the timing after routing were not measured. The loop's flow takes
-  about two and a half hours of the whole machine, so each unit needs a
-  session's start of its own. A denser loop core (60% utilization, aspect
-  ratio 1.2), tried to bring the router's memory down, found no legal macro
-  placement with the 5 um halos. The layout report does not check slew.
-  The earlier attempts at 128 hits a frame, whose size is now gone, are
-  recorded in the history of this file.
-- At 50% utilization the core of hitbuf (F) would be 169,662 um2, a third
-  larger than the loop's, whose detailed routing peaks at 21.6 GB of the
-  machine's 23 GB. Its macros with their 5 um and 2 um halos take more area
-  than the loop's whole core, so a denser core alone cannot bring its die
-  down to the loop's. Side halos of 3 um would do so by calculation, but no
-  floorplan of hitbuf has been run (doc/architecture.rst, Unit floorplans).
+- Only the ctl units of both builds have a routed layout, so this revision
+  is a release candidate. The loop of F was laid out twice with this
+  revision's loop RTL and stopped both times in the second iteration of
+  detailed routing, with positive slack at both corners after global
+  routing (best WC setup +7.38 ps). Its first routing iteration took 1:11:15
+  at a peak of 21.3 GB, twice the 31 minutes that the same iteration took on
+  an earlier revision with nothing else on the machine, so the loop needs a
+  session with the machine to itself. The ingest of F found no macro
+  placement at 50% utilization (MPL-0065) and is laid out at 25%. Its
+  detailed routing reached 3 violations after four iterations and was then
+  killed by the kernel, because the loop's routing ran beside it and the
+  machine ran out of memory. Emit and hitbuf of F and loop, ingest and emit
+  of S have not been laid out. The hitbuf of F has a larger die than the
+  loop at any utilization with the present halos (doc/architecture.rst,
+  Unit floorplans). The layout report does not check slew. The earlier
+  attempts at 128 hits a frame, whose size is now gone, are recorded in the
+  history of this file.
 - The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
   from the logic each driver has before the port, not from a timed layout of
   the neighbors. With ideal clocks every row is met, but the commit
@@ -374,6 +369,16 @@ must stay below 40,000.
   netlist port. In flow_ring_wrap_short no cluster's ID stack entries
   straddle the end of the ring (stack_wrap_cover of the order checker is not
   reached in it), so at gate level that corner is not covered.
+- A review of the RTL before release left these in units that were being
+  laid out, because a change voids their layouts: the local parameters of
+  ingest are in mixed case (HasPayload, QueueCountW) where the other units
+  use upper case, and three mutant rows name lines that carry them; a few
+  fields of hrl_ingest_parse and hrl_ctl_regs are sized by literal widths;
+  the scrub pick of hrl_ctl assumes two contexts and at most one waiting
+  scrub with no assertion on it; group_changed_s1 of hrl_pend_enc loads on
+  every gated edge without an enable of its own. The power checker counts
+  emit's output register as loaded whenever it is free, so its enabled-flop
+  fraction is high, on the safe side.
 - STATUS.CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE are specified by windows at
   the ports in which they may read 1, because fill, scrub and walk can run
   any number of cycles ahead of a frame's output. No cycle in which they
