@@ -657,6 +657,9 @@ STATUS bits:
    * - 6, 7
      - reserved
      - read zero
+   * - 31 to 10
+     - reserved
+     - read zero
    * - 8
      - WALK_ACTIVE
      - a walk slot is in progress. A frame without hits takes no slot
@@ -937,8 +940,10 @@ Requests that meet
        order is unchanged
    * - output stalled with the payload, both frame contexts, the emission
        rings and the commit queue full
-     - s_axis_tready falls once the commit queue is full or the next word
-       needs a payload segment and none is free. No word is lost and every frame leaves complete and in order
+     - s_axis_tready falls when the commit queue lacks room for the next two
+       words, up to four entries before it is full (the ready flop of
+       ingest, described below), or when the next word needs a payload
+       segment and none is free. No word is lost and every frame leaves complete and in order
        when the output resumes
    * - register write in mid-frame
      - takes effect from the next frame's first word
