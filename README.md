@@ -136,8 +136,8 @@ was run on.
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal passed on this revision in 21.4 minutes on the loaded machine, the response task the longest. After one of its rules was corrected, the response task alone passed again in 15.4 minutes of process time. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
-| synthesis, F, full size | 68,517 cells, 104 macros, 213,129 um2, worst setup slack +404.2 ps (an APB read), +794.2 ps register to register, worst clock-gate enable +1,074.3 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| synthesis, S, full size | 58,859 cells, 60 macros, 112,412 um2, worst setup slack +438.5 ps, +841.8 ps register to register, worst clock-gate enable +1,108.7 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, F, full size | 68,662 cells, 8,939 flops, 104 macros, 213,157 um2, worst setup slack +403.4 ps (an APB read), +705.7 ps register to register (the commit queue's read index to a queue macro address), worst clock-gate enable +1,041.1 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, S, full size | 58,851 cells, 7,230 flops, 60 macros, 112,417 um2, worst setup slack +411.2 ps, +846.6 ps register to register, worst clock-gate enable +1,088.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 109.9 ps (F hitbuf, the walk's pointer-table request); register to register at least +805.2 ps. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
 | power, F, slow corner, 480 MHz | on 204c6bb: 17.7 mW at 10% load and 27.4 mW at full load, of which the macros take 81.0% and 82.5% (13.4 mW of macro leakage). On 451af40, before this revision's RTL changes, 17.7 and 27.5 mW, and on the revision before it, with the RAMs clocked through the walk and while held, 23.5 and 69.2 mW | printed | `make power` |
 | power, S, slow corner, 480 MHz | on 204c6bb: 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.0% and 75.1% (7.7 mW of macro leakage). On 451af40 also 10.6 and 14.6 mW, and on the revision before it 13.3 and 46.3 mW | printed | `make power` |
@@ -281,7 +281,7 @@ must stay below 40,000.
   before: a 3-bit row decode after the walk's address multiplexer for the
   hit and pointer tables, and the beat issue and segment adder of emit for
   the payload. With ideal clocks after `make synth` the worst enable has
-  +1,074.3 ps (F) and +1,108.7 ps (S), which leaves room for a gate clock
+  +1,041.1 ps (F) and +1,088.9 ps (S), which leaves room for a gate clock
   that arrives earlier than the macro clock. The loop run timed the loop's
   gates with its clock tree through global routing, with no negative slack.
   The gates of the other units have not been timed with a clock tree. At the formal size every RAM is
