@@ -147,7 +147,7 @@ was run on.
 | layout, ingest of F at full size | not routed. At 50% utilization macro placement found no room for the standard cells beside the halos of the 24 commit-queue macros (MPL-0065). At 25% (revision 143df88) detailed routing went from 1,977 to 3 violations in four iterations over 66 minutes at a peak of 10.2 GB, and was then killed by the kernel when the loop's routing ran beside it and the machine ran out of memory | as for ctl of F | `make -C syn pnr-F_ingest` |
 | layout, emit and hitbuf of F, loop, ingest and emit of S | not run | as for ctl of F | `make pnr` |
 | timing of the assembled block, hrl_top over the unit netlists | F: only ctl is routed on a matching revision (143df88), its reference flop at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC). After clock tree synthesis, with estimated parasitics, the reference flops of ingest and the loop arrive at 347.5 to 362.7 and 751.2 to 788.9 ps (WC), 208.7 to 218.9 and 533.7 to 562.7 ps (BC), so the skew between ctl, ingest and the loop is 223 to 649 ps at WC and 141 to 485 ps at BC. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
-| gate-level test from X, full-size netlists of `make synth` | On revision 204c6bb, whose RTL differs from this revision only by a rewrite of the cluster record assembly of emit that keeps its function, smoke, record_mix and flow_ring_wrap_short PASS in both builds (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short ran after the other two, in a run of its own. It takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 36 and 33 minutes of Icarus with other jobs running, so make gls takes over an hour. Five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
+| gate-level test from X, full-size netlists of `make synth` | On this revision's netlists of `make synth`, smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S). On revision 204c6bb, whose RTL differs from this revision only by a rewrite of the cluster record assembly of emit that keeps its function, smoke, record_mix and flow_ring_wrap_short PASS in both builds (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short ran after the other two, in a run of its own. It takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 36 and 33 minutes of Icarus with other jobs running, so make gls takes over an hour. Five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
 | gate-level test from X, hrl_top over the synthesized netlists of its units | On revision 204c6bb as the row above, F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it now holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
 | gate-level test from X, hrl_top with routed units and the RTL of the others | The routed ctl of each build with the other units from RTL: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as above. In F with layout run F_ctl of 204c6bb and again with F_ctl laid out on 143df88 with hold repaired to a 20 ps margin, in S with S_ctl of 143df88 (flow_ring_wrap_short 6 minutes). The ctl RTL of both revisions is that of this revision. The loop of F was still routing and no other unit was routed in time, so no run with the routed loop, with the loop and ctl together, with another routed unit or with every unit routed (`make gls GLS_STAGE=final`) has been made. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl` |
 
