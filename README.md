@@ -369,6 +369,11 @@ must stay below 40,000.
   netlist port. In flow_ring_wrap_short no cluster's ID stack entries
   straddle the end of the ring (stack_wrap_cover of the order checker is not
   reached in it), so at gate level that corner is not covered.
+- The CI run of this revision took 2,295 s, over the 30 minutes that CI
+  aims at. `make synth` and a gate-level run shared the machine with it for
+  about 20 minutes, and the stress and spec cases and the response proof
+  (about 17 minutes in the formal lane) joined it in this revision. No
+  unloaded run was measured.
 - A review of the RTL before release left these in units that were being
   laid out, because a change voids their layouts: the local parameters of
   ingest are in mixed case (HasPayload, QueueCountW) where the other units
