@@ -41,19 +41,19 @@ package hrl_pkg;
   localparam int unsigned AXIS_OUT_F_W = 64;
   localparam int unsigned AXIS_OUT_S_W = 32;
 
-  // payload slots (F)
-  localparam int unsigned NUM_SLOTS = 3;
-  localparam int unsigned SLOT_W = 2;
-  localparam int unsigned SLOT_ADDR_W = HIT_W + 3;
-  localparam int unsigned SLOT_WORDS = 1 << SLOT_ADDR_W;
-
-  // payload segments (F); a frame starts on a free segment and takes up to four in ring order
+  // payload (F): a ring of segments that consecutive frames share; a segment is freed by the
+  // frame that fills it, and a frame fills at most four
   localparam int unsigned PAYLOAD_SEGMENTS = 12;
   localparam int unsigned SEGMENT_W = 4;
   localparam int unsigned SEGMENT_ADDR_W = HIT_W + 1;
   localparam int unsigned SEGMENT_WORDS = 1 << SEGMENT_ADDR_W;
   localparam int unsigned FRAME_SEGMENTS_MAX = 4;
   localparam int unsigned FRAME_SEGMENTS_W = 3;
+
+  // payload RAM banks, four segments over four banks with consecutive words in consecutive banks
+  localparam int unsigned PAYLOAD_LANES = 4;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned PAYLOAD_BANKS = PAYLOAD_SEGMENTS;
 
   // frame contexts
   localparam int unsigned NUM_CTX = 2;

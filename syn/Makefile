@@ -85,10 +85,9 @@ $(addprefix sta-,$(SYNTH_RUNS)): sta-%:
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-report
 
-# The checksums of the RTL files of the run's unit and the config's settings as the unit resolves
-# them are kept with the run, and the report fails a run whose inputs have changed since, so a
-# setting of one unit leaves the runs of the others standing. The report script compares the port
-# delays of the run with those that the SDC and budget table give now.
+# The checksums of the RTL files of the run's unit, the SDC and the budget table, and the config's
+# settings as the unit resolves them, are kept with the run, and the report fails a run whose
+# inputs have changed since, so a setting of one unit leaves the runs of the others standing.
 unit_files = cd $(HRL_ROOT) && TMPDIR=/tmp $(YOSYS) -q -p " \
 	  read_liberty -lib $(macro_libs); \
 	  read_slang --keep-hierarchy -D SYNTHESIS $(if $(filter S_%,$(1)),-D HRL_BUILD_S) \
@@ -113,7 +112,8 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	rm -rf $(PNR_ROOT)/$*
 	mkdir -p $(PNR_ROOT)/$*
 	files=$$($(call unit_files,$*,$(PNR_ROOT)/$*/modules.txt) | sort -u) && \
-	  cd $(HRL_ROOT) && sha256sum $$files > $(PNR_ROOT)/$*/inputs.sha256 && \
+	  cd $(HRL_ROOT) && sha256sum $$files syn/constraint_$(call lower,$(call run_build,$*)).sdc \
+	    syn/hrl_budget.tcl > $(PNR_ROOT)/$*/inputs.sha256 && \
 	  git rev-parse HEAD > $(PNR_ROOT)/$*/revision.txt
 	$(call unit_settings,$*) > $(PNR_ROOT)/$*/settings.txt
 	cd $(PNR_ROOT)/$* && start=$$(date +%s) && \
