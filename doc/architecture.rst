@@ -57,8 +57,9 @@ Units
        context
    * - hrl_hitbuf
      - hrl_hitbuf.sv
-     - F only: the payload of 12 segments of 2,048 words and, per context,
-       the pointer table (start address and length of every hit)
+     - F only: the payload of 12 segments of 2,048 words in 12 interleaved
+       RAM banks and, per context, the pointer table (start address and
+       length of every hit)
    * - hrl_idstore
      - hrl_idstore*.sv
      - per context eight cell banks and the hit table, with the access
@@ -97,7 +98,7 @@ instances.
      - parse, commit queue and commit
    * - ``g_hitbuf.u_hitbuf`` (F)
      - hrl_hitbuf
-     - payload segments and pointer tables
+     - payload banks and pointer tables
    * - ``u_loop``
      - hrl_loop
      - ``u_idstore`` (hrl_idstore), ``g_pend[0].u_pend`` and
@@ -135,13 +136,12 @@ start of its walk to the end of its emission. With them the walk, cluster
 accumulation, divider and emission of a small frame were paid in series every
 second frame, which cost about 16 cycles per one-hit frame in S where the
 output needs 8. With rings shared by consecutive frames a walk waits only for
-room for its own frame. The payload replaced three slots of 8,192 words for
-the same reason: a slot was held from a frame's first word to its last beat,
-so in F a one-hit frame took 12 cycles against the output's 9. A frame now
-starts on the next free segment of 2,048 words and takes as many as it needs,
-so up to 12 small frames are in flight, and a segment never holds words of
-two frames, so the emitter's reads and the parse writes never meet in one
-RAM.
+room for its own frame. The payload is shared in the same way. Parse writes
+the stored words of all frames at consecutive addresses of a ring of 12
+segments of 2,048 words, so small frames share a segment, and a segment is
+freed when the emission of the frame that fills it ends (see Payload). The
+input therefore waits for the payload only when its words are in use, not
+after a fixed number of frames.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +165,7 @@ RAM.
    * - emission k
      - walk k started and emission k-1 ended
      - the last beat of frame k's frame record is taken, and its ring
-       reservation and payload segments are returned
+       reservation and the payload segments it filled are returned
 
 Every dependency points to an earlier frame, so the flow cannot deadlock and
 frames leave in arrival order. The walk never waits for the emitter once it
@@ -232,6 +232,82 @@ aborted frame is scrubbed by replaying its hit table rows and clearing each
 non-collision cell, one row per cycle. Its pending register is cleared at
 once, and the frame then passes the walk as a frame of zero hits, so its
 frame record leaves in order.
+
+Payload
+-------
+
+In F parse writes every word of a kept hit to the payload, and the emitter
+reads it when its hit leaves. An address is {segment, offset}, a 4-bit
+segment of 0 to 11 and an 11-bit offset. Parse writes at most one word per
+cycle, each at the address after the previous one in ring order, and a
+frame's first word follows the previous frame's last word. Null words,
+headers that fail the format checks, hits after the 1,024th complete hit and
+the words after an aborting word take no address. The words of a hit cut
+short by tlast keep theirs.
+
+Parse keeps a count of free segments, 12 after reset. A write at offset 0
+takes a segment, which stays open until its last word is written. The frame
+that writes that word fills the segment. A frame stores at most 8,192 words,
+so it fills at most four, and the count travels in payload_segments of its
+fill summary and descriptor to emit and back to ingest with the frame done
+pulse. Every frame with words in a segment comes no later than the frame
+that fills it, and emissions end in frame order, so a segment is freed only
+after all of its words have been sent. The ready flop needs a free segment only when the word accepted in
+this cycle or the next word can take one, that is, when no segment is open or
+the accepted word fills the open one. It cannot see the next word, so a null
+word is held as well.
+
+The open segment stays taken after the last frame with words in it has left,
+so PAYLOAD_BUSY is kept by frame counts instead of the free count. Parse
+counts the frames that have ended at ingest and whose emission has not
+ended, since the free pulse comes once per frame and in frame order, and how
+many of those are at or before the newest frame that stored a word.
+PAYLOAD_BUSY is set while that second count is non-zero or the frame in parse
+has stored a word.
+
+Parse can write a segment while the emitter reads it for an older frame, and
+each makes up to one access per cycle. Every fakeram7 shape has one port, so
+one RAM per segment cannot carry both. hitbuf keeps 12 RAMs of 2,048 x 64 but
+interleaves consecutive words over four of them, which lets a write and a
+read proceed in the same cycle with one held word and no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - lane
+     - offset[1:0]
+   * - group
+     - segment[3:2], 0 to 2
+   * - bank
+     - 4 * group + lane
+   * - bank address
+     - {segment[1:0], offset[10:2]}
+
+Four consecutive words sit in four different banks, and one bank holds every
+fourth word of four segments. The emitter's read is always served in its
+cycle, so emit issues at most one read per cycle and takes the data in the
+next. Parse's write comes from a flop and is never refused. hitbuf holds at
+most one older word and in each cycle writes the held word, unless the
+emitter reads its lane, and otherwise the new word, unless the emitter reads
+that word's lane. A word that is not written becomes the held word.
+
+A read blocks one lane, and the held and new words are never in one lane, so
+one of them can always be written. The emitter reads the words of a hit, at
+least two, at consecutive addresses, so it reads one lane in at most two
+consecutive cycles. A held word is therefore passed by at most two newer
+words before it is written, which keeps the two lanes apart, and one held
+word suffices. Lanes alone are compared, not banks, to keep the emitter's
+segment bits off the write select and the gate enables, so a read of the
+same lane in another group blocks a write as well.
+
+No read reaches a word that is held or being written. A frame's words are
+read only after its walk has started, at least COMMIT_WALK_CYCLES cycles
+after the commit of its last hit, which follows its last word. Two writes to
+one address are never pending together, because a segment is not written
+again before it is freed. Each bank has one clock gate, open in exactly the
+cycles in which the bank is read or written.
 
 Pending register and encoder
 ----------------------------
@@ -559,7 +635,7 @@ Budgets
      - 2
      - 1,024 x 19
      - F
-   * - payload segment
+   * - payload bank
      - 12
      - 2,048 x 64
      - F
@@ -684,7 +760,7 @@ Full size (default defines):
      - 8
      - 2,809
      - 59.4%
-   * - ``g_hitbuf.u_hitbuf.g_segment[*].u_segment`` (12, F)
+   * - ``g_hitbuf.u_hitbuf.g_bank[*].u_bank`` (12, F)
      - 2,048 x 64
      - fakeram7_2048x39
      - 1 x 2
@@ -796,11 +872,13 @@ can open without a read. The address multiplexer of each table is steered by
 the row select instead of the read enable, and the walk's address is chosen
 by frame_last_s2, neighbor_found_s3 and return_ok_s3. The return choice is
 registered in C2 for this reason, which is possible because the walked
-context's pend bits change only in C0. A payload segment (F) is clocked in
-exactly the cycles of its accesses: the registered write of parse, or a beat
-issue of emit. The beat issue is decided from the output credit counter, the
-item FIFO and the beat counter, all flops, and does not depend on
-m_axis_tready or on the ID stack read data in the same cycle.
+context's pend bits change only in C0. A payload bank (F) is clocked in
+exactly the cycles of its accesses: the write that hitbuf chooses from the
+held word and the registered write of parse, or a beat issue of emit. The
+write choice uses only the lane of the beat issue. The beat issue is decided
+from the output credit counter, the item FIFO and the beat counter, all
+flops, and does not depend on m_axis_tready or on the ID stack read data in
+the same cycle.
 
 The rings, the frame queue and the commit queue keep gates that follow their
 accesses, with gate_en equal to en and decoded with the row bits of addr,
@@ -811,10 +889,10 @@ INIT writes the 16 cell banks one cycle behind STATUS.INIT_BUSY, from the
 second cycle after reset to the first cycle after INIT_BUSY falls, because
 the gates open from a flop that is cleared in reset. No commit can reach a
 bank in that last cycle. Every macro gate is closed while reset is held. A
-frame context that holds no frame, a free payload segment and a ring RAM
-that no frame uses see no clock edge. The read data of a macro RAM is held in
-flops on the free-running clock, so no consumer depends on a macro output
-between clock edges.
+frame context that holds no frame, a payload bank that is neither read nor
+written and a ring RAM that no frame uses see no clock edge. The read data
+of a macro RAM is held in flops on the free-running clock, so no consumer
+depends on a macro output between clock edges.
 
 Clock gates
 ^^^^^^^^^^^
@@ -853,13 +931,13 @@ flop outputs, reaches a macro or the rdata of a RAM wrapper.
      - walk row select or commit write
      - 1
      - as for the hit table rows
-   * - u_hitbuf payload segments (12, F)
-     - payload write or beat issue to the segment
+   * - u_hitbuf payload banks (12, F)
+     - chosen payload write or beat issue to the bank
      - 0
      - flops only: ingest_hitbuf_word_en and ingest_hitbuf_word_addr of
-       hrl_ingest_parse, and in hrl_emit_read the outstanding and beat
-       counters, beat_in_record and the item FIFO's pointers, count and
-       entries
+       hrl_ingest_parse, hold_valid_s1 and hold_word_s1 of hrl_hitbuf, and
+       in hrl_emit_read the outstanding and beat counters, beat_in_record
+       and the item FIFO's pointers, count and entries
    * - u_emit ID stack ring banks (4, F)
      - bank write or granted bank read
      - 1

@@ -52,6 +52,19 @@ wire allowance on each crossing, every flop and ram row matches its driver,
 every port of the five units matches exactly one row, and no clock-gate
 enable that crosses a unit depends on RAM read data.
 
+A sixth change lets consecutive frames share the payload segments of F and
+interleaves consecutive payload words over four RAM banks, so that a parse
+write and an emitter read can meet on one segment. It was reviewed in the
+same way before its RTL (R7-1 to R7-6). Cases traced and found sound in that
+review: a take and a free in one cycle, the free count staying within 0 to
+12, a frame ending exactly at a segment end, a frame whose first stored word
+starts a segment, frames without stored words, a hit cut short by tlast
+across a segment end, the 1,025th hit, the wrap from segment 11 to 0, all 12
+segments taken with the output stalled, 24,576 words in use, the four-segment
+bound of a frame, a reset in mid-operation, the held word's wait and the
+PAYLOAD_BUSY frame counts with frames with and without stored words
+interleaved.
+
 Cases traced and found sound in the first review: straight tracks, channel
 turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
 branch, a 2x2 block, singletons, entry selection right after a cluster ends,
@@ -441,4 +454,58 @@ reset and a TBIN_SHIFT write in mid-frame.
        earlier loop run. walk_store_row_sel, which opens the pointer-table
        gates and steers their address, has its own decode row.
      - make pnr (run F_loop), make -C syn synth-F_hitbuf
-
+   * - R7-1
+     - high
+     - The plan stated the ready rule as needing a segment when the open
+       segment is full. With the last write at offset 2,046 and a word
+       accepted that goes to 2,047, the next word would take a segment with
+       none free and overwrite unsent words.
+     - The ready flop counts the word accepted in the cycle: the next word
+       needs a segment when no segment is open or the accepted word fills
+       the open one. A take at a free count of zero is asserted against.
+     - a_payload_segment_free and a_payload_take_with_free in the ingest checker;
+       payload_fill_release, payload_fill_reset
+   * - R7-2
+     - high
+     - An aborted frame was taken to be scrubbed and never sent, so the
+       segments it fills would never be freed, or freed early under words
+       of the frame before it.
+     - None needed. An aborted frame is walked as a frame without hits and
+       sends its frame record, so its emission ends in order and returns the
+       segments it filled like any frame.
+     - payload_errors (aborts whose stored words reach, cross or end on a
+       segment end), stress_abort_overflow
+   * - R7-3
+     - medium
+     - The words of the oldest taken segment that have been sent are reused
+       only when the frame that fills it has been sent, so the input can be
+       held back with up to 2,047 words unused.
+     - None in the design. Release by word would carry a 15-bit end address
+       through ctl and emit instead of a 3-bit count. The specification
+       states the loss (Frame flow and throughput), and the rate cases show
+       that it costs no rate with the output always ready.
+     - rate_long_short, rate_long_burst
+   * - R7-4
+     - medium
+     - One held word in hitbuf would overflow if the emitter read one lane in
+       four or more consecutive cycles.
+     - None needed. Every hit has at least two words, which the emitter reads
+       at consecutive addresses once each, so it reads one lane in at most
+       two consecutive cycles. The overflow is asserted against.
+     - hold assertions and cover points in the hitbuf checker, every F case
+   * - R7-5
+     - medium
+     - A frame of more than 8,192 words would fill more than four segments
+       and wrap the 3-bit count.
+     - None needed. The sample count is limited to 28, so a hit has at most
+       eight words and a frame at most 8,192.
+     - a_payload_frame_segments in the ingest checker; payload_ring_edges
+       (8,192-word frames at offsets 0 and 20)
+   * - R7-6
+     - low
+     - PAYLOAD_BUSY depends on one free pulse for every frame, including
+       frames without stored words.
+     - None needed. Every frame sends a frame record, and the free pulse is
+       the done pulse of that record.
+     - a_payload_busy in the ingest checker; payload_busy_edges and the
+       STATUS checks of every case

@@ -653,7 +653,8 @@ STATUS bits:
      - reads zero
    * - 5
      - PAYLOAD_BUSY
-     - F: a payload segment holds words of a frame (see Busy bits). Zero in S
+     - F: a frame that stored payload words has not finished its output
+       (see Busy bits). Zero in S
    * - 6, 7
      - reserved
      - read zero
@@ -695,7 +696,8 @@ frame k and its output frame k:
 PAYLOAD_BUSY is 1 in cycle t exactly when H(k) + 2 <= t <= L(k) + 1 for some
 frame k that has an H(k). It rises two cycles after the first stored word of a
 frame is accepted and falls two cycles after the last beat of the last frame
-that holds a segment is taken. In S it is always 0.
+with stored words is taken, whether or not the segment that holds those words
+is still taken. In S it is always 0.
 
 EMIT_BUSY is 1 from the cycle after the walk of a frame starts up to and
 including cycle L(k) + 1 of that frame. The walk start is not visible at the
@@ -711,8 +713,8 @@ rules, and in a cycle that neither rule covers it can read 0 or 1:
 
 An aborted frame, whether from loss of step or from overflow under the drop
 policy, is walked as a frame without hits once its context is scrubbed and
-sends its frame record, so both rules hold for it unchanged. The words it
-stored before the aborting word keep their segments up to L(k) + 1. Headers
+sends its frame record, so both rules hold for it unchanged. A frame that
+stored words before its aborting word has an H(k) like any other. Headers
 after the 1,024th complete hit of a frame are never stored, so they do not
 affect PAYLOAD_BUSY under either overflow policy.
 
@@ -833,14 +835,20 @@ apply only to frames whose first word is accepted after the reset.
 Frame flow and throughput
 -------------------------
 
-Frame k uses frame context k mod 2. In F its words are stored in the payload,
-a ring of PAYLOAD_SEGMENTS segments. A frame starts at the first word of the
-next segment in ring order and takes as many consecutive segments as its words
-need (at most four), so a segment never holds words of two frames. Segments are
-freed in frame order when the frame's emission ends. A word can be accepted as
-soon as it has room in the payload and the commit queue has room. The commit queue holds
-COMMIT_QUEUE_DEPTH entries, one per complete hit and one per frame end, so a
-whole frame can wait in it while its frame context is still being walked.
+Frame k uses frame context k mod 2. In F the words of its hits are stored in
+the payload, a ring of PAYLOAD_SEGMENTS segments of SEGMENT_WORDS words that
+consecutive frames share. Stored words take consecutive places in ring order,
+and a frame's first stored word follows the previous frame's last one, so a
+segment can hold words of several frames. A segment is taken when its first
+word is written and is open for the following words until its last word is
+written. It is freed when the emission of the frame that wrote its last word
+ends. The words of the oldest taken segment that have already been sent are
+reused only once the frame that fills it has been sent, so the
+input can be held back with up to SEGMENT_WORDS - 1 payload words unused.
+A word can be accepted as soon as the payload and the commit queue have
+room for it. The commit queue holds COMMIT_QUEUE_DEPTH entries, one per
+complete hit and one per frame end, so a whole frame can wait in it while its
+frame context is still being walked.
 The hits of frame k are written into its frame context from the cycle after
 the release cycle of the walk of frame k-2, one hit every two cycles.
 
@@ -884,7 +892,10 @@ With the output always ready, the input is held back by three limits only:
    commit write.
 
 No other latency costs rate, because the commit queue, the emission rings and
-the payload segments overlap the work of consecutive frames. For equal frames of
+the payload segments overlap the work of consecutive frames. This holds while
+the frames accepted and not yet sent fit the commit queue and EMIT_FRAMES. A
+longer run of frames behind the output of one frame, such as thousands of
+frames of one null word, is held back by these two as well. For equal frames of
 n hits (n of 4 or more) in W words with B output beats each, the sustained
 input is therefore min(1, W / 5n, W / B) words per cycle. A frame of 15-sample
 hits has W = 5n, so in S the walk keeps pace with a source that never pauses.
@@ -908,10 +919,12 @@ with every term of a frame before the first taken as zero:
    * - release of frame k, r(k)
      - s(k) + 5n(k)
    * - last output beat of frame k, o(k)
-     - max(o(k-1), s(k)) + B(k)
+     - max(max(o(k-1), s(k)) + B(k), r(k))
 
-The bound over frames j+1 to m is the sum of their W(k) divided by the
-largest of a(m) - a(j), r(m) - r(j) and o(m) - o(j). The measured rate over
+The last beat is not sent before r(k), because the frame record follows the
+last cluster, which is known only when the walk ends. The bound over frames
+j+1 to m is the sum of their W(k) divided by the largest of a(m) - a(j),
+r(m) - r(j) and o(m) - o(j). The measured rate over
 the same frames is their words divided by the cycles between the last output
 beat of frame j and that of frame m, which is the rate at which the input is
 taken once the buffers in front of the output are full. The testbench also
@@ -942,9 +955,15 @@ Requests that meet
        rings and the commit queue full
      - s_axis_tready falls when the commit queue lacks room for the next two
        words, up to four entries before it is full (the ready flop of
-       ingest, described below), or when the next word needs a payload
-       segment and none is free. No word is lost and every frame leaves complete and in order
-       when the output resumes
+       ingest, described below), or in F when no payload segment is free and
+       the open segment has no room for the next word. tready is a flop and
+       cannot see that word, so every word is held then, null words
+       included. No word is lost and every frame leaves complete and in
+       order when the output resumes
+   * - parse write and emitter read on one payload RAM in one cycle (F)
+     - the read is served in its cycle and the write waits in hitbuf for a
+       cycle or two. No word is lost or reordered, and the ports do not show
+       it
    * - register write in mid-frame
      - takes effect from the next frame's first word
    * - CTRL write whose access phase is the cycle in which a frame's first
@@ -1049,14 +1068,15 @@ ingest to ctl
      - live CTRL fields, sampled by ingest at each frame's first word
    * - ctl_ingest_payload_free, ctl_ingest_payload_segments
      - pulse, [FRAME_SEGMENTS_W-1:0]
-     - F: the emission of a frame has ended and its payload segments, the
-       oldest ones held, are free again. Low in S
+     - F: the emission of a frame has ended and the payload segments it
+       filled (0 to FRAME_SEGMENTS_MAX) are free again. One pulse per frame,
+       in frame order. Low in S
    * - ingest_ctl_payload_busy
      - logic
-     - F: a payload segment holds a frame (STATUS.PAYLOAD_BUSY). A flop, high
-       from the cycle of a frame's first payload word write up to and
-       including the cycle of the free pulse that returns the last held
-       segment. Low in S
+     - F: a frame that stored payload words has not finished its output
+       (STATUS.PAYLOAD_BUSY). A flop, high from the cycle of a frame's first
+       payload word write up to and including the cycle of the free pulse of
+       the last frame that stored words. Low in S
    * - ingest_ctl_frame_in
      - pulse
      - a word with tlast was accepted (FRAMES_IN)
@@ -1075,7 +1095,8 @@ ingest to ctl
    * - ingest_ctl_fill_summary
      - fill_summary_t
      - valid with fill_done: committed hits, dropped count, flags, shift and
-       (F) the payload segments the frame took. dropped is the frame
+       (F) payload_segments, the number of segments the frame filled (0 to
+       FRAME_SEGMENTS_MAX). dropped is the frame
        record's DROPPED, so for an aborted frame it counts every hit header
        parsed up to the aborting word
 
@@ -1102,15 +1123,22 @@ s_axis_tready is ctl_ingest_enable and a ready flop, which is reset low. The
 flop is set for the next cycle when two conditions hold. First, the queue
 has room for its entries, the entries still in parse and two entries each
 for the word accepted in this cycle and for the next word, ignoring a pop in
-this cycle. Second, in F, the free payload segments cover the segments these
-two words can still take. A word takes a segment when its frame holds none
-with room left, so the two words can take one segment, or two when the word
-accepted in this cycle has tlast and the next word starts a frame.
+this cycle. Second, in F, when one of these two words can take a payload
+segment, a segment is free after the take and free of this cycle. A stored
+word takes a segment when no segment is open, so the word accepted in this
+cycle can take one when none is open, and the next word when none is open or
+the word accepted in this cycle fills the open one. At most one of the two
+takes a segment. The flop cannot see the next word, so a null word is held
+like any other.
 
-In F, parse writes every word of a kept hit into the payload. A frame's
-first word write takes the next segment in ring order at offset 0, a full
-segment is followed by offset 0 of the next one, and a frame leaves its last
-segment at its end, so the next frame starts on a fresh segment.
+In F, parse writes every word of a kept hit into the payload at consecutive
+addresses in ring order. The offset counts up, and offset 2,047 of a segment
+is followed by offset 0 of the next segment. A frame's first word follows the
+previous frame's last word. Words of a hit later cut short by tlast keep
+their addresses. The write of a segment's first word (offset 0) takes a
+segment from the free count, which is PAYLOAD_SEGMENTS after reset. The frame that writes a segment's last word
+fills it, and its fill summary counts the segments it filled. A frame stores
+at most 8,192 words, so it fills at most FRAME_SEGMENTS_MAX = 4 segments.
 
 A commit reads the hit's cell in one cycle and, in the next, writes the cell
 (unless taken), writes the hit table row and pointer table row and sets the
@@ -1155,7 +1183,9 @@ the hit table row is set by the commit stage from the cell it reads.
    * - ingest_hitbuf_word_en, ingest_hitbuf_word_addr,
        ingest_hitbuf_word_wdata
      - logic, payload_addr_t, [63:0]
-     - payload word write (F), {segment, offset}
+     - payload word write (F) at {segment, offset}, at most one per cycle and
+       each at the address after the previous one. hitbuf takes every write
+       and maps the address to its RAM banks
    * - ingest_pend_set_en, ingest_pend_set_hit
      - [NUM_CTX-1:0], [HIT_W-1:0]
      - set one pend bit
@@ -1282,16 +1312,19 @@ ctl, walk and emit
      - the frame's last hit event has been sent
    * - emit_hitbuf_word_en, emit_hitbuf_word_addr
      - logic, payload_addr_t
-     - payload word read (F). The words of a hit run on from offset 2,047
-       of a segment to offset 0 of the next segment in ring order
+     - payload word read (F) at {segment, offset}, served in its cycle. The
+       words of a hit run on from offset 2,047 of a segment to offset 0 of
+       the next segment in ring order. hitbuf maps the address to its RAM
+       banks
    * - hitbuf_emit_word_rdata
      - [63:0]
-     - payload word
+     - payload word, in the cycle after the read
    * - emit_ctl_frame_done, emit_ctl_frame_hits, emit_ctl_frame_segments
      - pulse, [HIT_COUNT_W-1:0], [FRAME_SEGMENTS_W-1:0]
      - the last beat of a frame record was taken. The hit count is the
        descriptor's, so ctl returns the frame's ring reservation, and the
-       segment count goes to ingest with ctl_ingest_payload_free
+       segment count (the segments the frame filled) goes to ingest with
+       ctl_ingest_payload_free
    * - emit_ctl_cluster_sent, emit_ctl_cluster_collision
      - pulse, logic
      - a cluster record's last beat was taken (CLUSTERS, COLLISIONS)

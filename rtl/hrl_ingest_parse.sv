@@ -363,52 +363,65 @@ module hrl_ingest_parse
   if (HasPayload) begin : g_segments
     localparam logic [SEGMENT_W-1:0] SegmentLast = SEGMENT_W'(PAYLOAD_SEGMENTS - 1);
     localparam logic [SEGMENT_ADDR_W-1:0] OffsetLast = '1;
+    // A frame past tlast is in the commit queue (parse reserves its entry), a context or emission,
+    // so fewer than COMMIT_QUEUE_DEPTH + NUM_CTX + EMIT_FRAMES wait, and a spare bit is added.
+    localparam int unsigned FramesW = $clog2(COMMIT_QUEUE_DEPTH + NUM_CTX + EMIT_FRAMES) + 1;
 
     payload_addr_t                        write_addr_next;
     logic                                 segment_open_s1;
     logic                                 segment_open_next;
     logic                                 segment_take_s1;
+    logic                                 segment_fill_s1;
     logic          [FRAME_SEGMENTS_W-1:0] frame_segments_s1;
     logic          [           FreeW-1:0] free_segments_s1;
     logic          [           FreeW-1:0] free_segments_next;
-    logic          [                 1:0] segments_wanted;
+    logic                                 segments_wanted;
     logic          [       SEGMENT_W-1:0] segment_after;
     logic          [           FreeW-1:0] segments_freed;
+
+    // frames that hold payload
+    logic                                 frame_stored_s1;
+    logic                                 frame_stored_next;
+    logic          [         FramesW-1:0] frames_pending_s1;
+    logic          [         FramesW-1:0] frames_pending_next;
+    logic          [         FramesW-1:0] frames_stored_s1;
+    logic          [         FramesW-1:0] frames_stored_next;
 
     assign segment_after = (write_addr_s1.segment == SegmentLast) ? '0 :
         write_addr_s1.segment + 1'b1;
     assign segment_take_s1 = payload_write_s1 && !segment_open_s1;
+    assign segment_fill_s1 = payload_write_s1 && (write_addr_s1.offset == OffsetLast);
     assign segments_freed = ctl_ingest_payload_free ? FreeW'(ctl_ingest_payload_segments) : '0;
     assign free_segments_next = free_segments_s1 - FreeW'(segment_take_s1) + segments_freed;
-    assign frame_segments_next = frame_segments_s1 + FRAME_SEGMENTS_W'(segment_take_s1);
+    assign frame_segments_next = frame_segments_s1 + FRAME_SEGMENTS_W'(segment_fill_s1);
 
-    // A full segment is left at once. A frame leaves its last segment at its end, so that the
-    // next frame starts at offset 0 of the next segment in ring order.
+    // write address, shared by consecutive frames
     always_comb begin
       write_addr_next   = write_addr_s1;
       segment_open_next = segment_open_s1;
       if (payload_write_s1) begin
         write_addr_next.offset = write_addr_s1.offset + 1'b1;
-        segment_open_next = write_addr_s1.offset != OffsetLast;
-        if (!segment_open_next) begin
+        segment_open_next = !segment_fill_s1;
+        if (segment_fill_s1) begin
           write_addr_next.segment = segment_after;
         end
-      end
-      if (frame_end_s1 && segment_open_next) begin
-        write_addr_next.segment = segment_after;
-        write_addr_next.offset = '0;
-        segment_open_next = 1'b0;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        write_addr_s1 <= '0;
+        write_addr_s1   <= '0;
         segment_open_s1 <= 1'b0;
-        frame_segments_s1 <= '0;
-      end else if (word_valid_s1) begin
-        write_addr_s1 <= write_addr_next;
+      end else if (payload_write_s1) begin
+        write_addr_s1   <= write_addr_next;
         segment_open_s1 <= segment_open_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_segments_s1 <= '0;
+      end else if (frame_end_s1 || segment_fill_s1) begin
         frame_segments_s1 <= frame_end_s1 ? '0 : frame_segments_next;
       end
     end
@@ -416,25 +429,45 @@ module hrl_ingest_parse
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         free_segments_s1 <= FreeW'(PAYLOAD_SEGMENTS);
-        ingest_ctl_payload_busy <= 1'b0;
       end else if (segment_take_s1 || ctl_ingest_payload_free) begin
         free_segments_s1 <= free_segments_next;
-        ingest_ctl_payload_busy <= free_segments_next != FreeW'(PAYLOAD_SEGMENTS);
       end
     end
 
-    // Segments that the word accepted in this cycle and the next word may take. A word with
-    // tlast closes its frame, so the next word can need a segment of its own.
+    // The open segment stays taken after its frames have left, so busy is kept by frame counts.
+    // frames_pending_s1 counts the frames ended here and not yet freed, frames_stored_s1 those of
+    // them up to the newest frame with a stored word. Free pulses come one per frame, in order.
+    assign frame_stored_next = (frame_stored_s1 || payload_write_s1) && !frame_end_s1;
+    assign frames_pending_next = frames_pending_s1 + FramesW'(frame_end_s1) -
+        FramesW'(ctl_ingest_payload_free);
+
     always_comb begin
-      if (!input_fire) begin
-        segments_wanted = 2'(!segment_open_next);
-      end else if (!s_axis_tlast) begin
-        segments_wanted = 2'(!segment_open_next || write_addr_next.offset == OffsetLast);
-      end else begin
-        segments_wanted = 2'(!segment_open_next) + 2'd1;
+      frames_stored_next = frames_stored_s1;
+      if (frame_end_s1 && (frame_stored_s1 || payload_write_s1)) begin
+        frames_stored_next = frames_pending_next;
+      end else if (ctl_ingest_payload_free && frames_stored_s1 != '0) begin
+        frames_stored_next = frames_stored_s1 - 1'b1;
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_stored_s1 <= 1'b0;
+        frames_pending_s1 <= '0;
+        frames_stored_s1 <= '0;
+        ingest_ctl_payload_busy <= 1'b0;
+      end else if (payload_write_s1 || frame_end_s1 || ctl_ingest_payload_free) begin
+        frame_stored_s1 <= frame_stored_next;
+        frames_pending_s1 <= frames_pending_next;
+        frames_stored_s1 <= frames_stored_next;
+        ingest_ctl_payload_busy <= frame_stored_next || (frames_stored_next != '0);
+      end
+    end
+
+    // With no segment open, the word accepted now or else the next word takes one. The next word
+    // also takes one when the word accepted now fills the open segment. At most one is taken.
+    assign segments_wanted = !segment_open_next ||
+        (input_fire && write_addr_next.offset == OffsetLast);
     assign payload_room_next = free_segments_next >= FreeW'(segments_wanted);
 
   end else begin : g_segments_s

@@ -18,6 +18,7 @@ module hrl_ingest_checker
     input logic                                 ctl_ingest_enable,
     input logic                                 ctl_ingest_payload_free,
     input logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments,
+    input logic                                 ingest_ctl_payload_busy,
     input logic                                 ingest_ctl_frame_in,
     input logic                                 ingest_ctl_fill_req,
     input logic                                 ctl_ingest_fill_grant,
@@ -293,31 +294,39 @@ module hrl_ingest_checker
     localparam int unsigned FreeW = $clog2(PAYLOAD_SEGMENTS + 1);
     localparam int unsigned FrameIndexW = 13;
     localparam logic [SEGMENT_W-1:0] SegmentLast = SEGMENT_W'(PAYLOAD_SEGMENTS - 1);
+    localparam logic [SEGMENT_ADDR_W-1:0] OffsetLast = '1;
 
     logic                                 frame_in_delayed;
-    logic                                 write_boundary;
     logic                                 segment_take;
-    payload_addr_t                        last_addr;
-    payload_addr_t                        addr_after;
-    logic          [       SEGMENT_W-1:0] next_take;
+    logic                                 segment_fill;
+    logic                                 frame_written;
+    logic                                 frame_writes;
+    logic                                 stored_pending;
+    payload_addr_t                        write_expected;
+    payload_addr_t                        write_after;
     logic          [       SEGMENT_W-1:0] next_free;
     logic          [PAYLOAD_SEGMENTS-1:0] held;
+    logic          [PAYLOAD_SEGMENTS-1:0] filled;
     logic          [PAYLOAD_SEGMENTS-1:0] freeing;
     logic          [           FreeW-1:0] free_count;
-    logic          [FRAME_SEGMENTS_W-1:0] frame_takes;
+    logic          [FRAME_SEGMENTS_W-1:0] frame_fills;
     logic          [FRAME_SEGMENTS_W-1:0] frame_segments   [1 << FrameIndexW];
     logic          [     FrameIndexW-1:0] frame_parsed;
     logic          [     FrameIndexW-1:0] frame_filled;
     logic          [     FrameIndexW-1:0] frame_freed;
+    logic          [     FrameIndexW-1:0] stored_last;
 
-    // every segment is entered at offset 0 and no other write is at offset 0
+    // the first write after reset is at offset 0 of segment 0
     assign segment_take = ingest_hitbuf_word_en && ingest_hitbuf_word_addr.offset == '0;
+    assign segment_fill = ingest_hitbuf_word_en && ingest_hitbuf_word_addr.offset == OffsetLast;
+    assign frame_writes = frame_written || ingest_hitbuf_word_en;
 
     always_comb begin
-      addr_after = last_addr;
-      addr_after.offset = last_addr.offset + 1'b1;
-      if (addr_after.offset == '0) begin
-        addr_after.segment = (last_addr.segment == SegmentLast) ? '0 : last_addr.segment + 1'b1;
+      write_after = ingest_hitbuf_word_addr;
+      write_after.offset = ingest_hitbuf_word_addr.offset + 1'b1;
+      if (segment_fill) begin
+        write_after.segment = (ingest_hitbuf_word_addr.segment == SegmentLast) ? '0 :
+            ingest_hitbuf_word_addr.segment + 1'b1;
       end
     end
 
@@ -334,35 +343,31 @@ module hrl_ingest_checker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         frame_in_delayed <= 1'b0;
-        write_boundary <= 1'b1;
-        last_addr <= '0;
-        next_take <= '0;
+        frame_written <= 1'b0;
+        write_expected <= '0;
         next_free <= '0;
         held <= '0;
+        filled <= '0;
         free_count <= FreeW'(PAYLOAD_SEGMENTS);
-        frame_takes <= '0;
+        frame_fills <= '0;
         frame_parsed <= '0;
         frame_filled <= '0;
         frame_freed <= '0;
+        stored_pending <= 1'b0;
+        stored_last <= '0;
       end else begin
         frame_in_delayed <= ingest_ctl_frame_in;
         if (frame_in_delayed) begin
-          write_boundary <= 1'b1;
-          frame_segments[frame_parsed] <= frame_takes + FRAME_SEGMENTS_W'(segment_take);
+          frame_written <= 1'b0;
+          frame_segments[frame_parsed] <= frame_fills + FRAME_SEGMENTS_W'(segment_fill);
           frame_parsed <= frame_parsed + 1'b1;
-          frame_takes <= '0;
+          frame_fills <= '0;
         end else begin
-          if (ingest_hitbuf_word_en) begin
-            write_boundary <= 1'b0;
-          end
-          frame_takes <= frame_takes + FRAME_SEGMENTS_W'(segment_take);
+          frame_written <= frame_writes;
+          frame_fills   <= frame_fills + FRAME_SEGMENTS_W'(segment_fill);
         end
         if (ingest_hitbuf_word_en) begin
-          last_addr <= ingest_hitbuf_word_addr;
-        end
-        if (segment_take) begin
-          next_take <= (ingest_hitbuf_word_addr.segment == SegmentLast) ? '0 :
-              ingest_hitbuf_word_addr.segment + 1'b1;
+          write_expected <= write_after;
         end
         if (ctl_ingest_payload_free) begin
           next_free <= SEGMENT_W'((int'(next_free) + int'(ctl_ingest_payload_segments))
@@ -371,37 +376,62 @@ module hrl_ingest_checker
         end
         held <= (held & ~freeing) |
             (segment_take ? PAYLOAD_SEGMENTS'(1) << ingest_hitbuf_word_addr.segment : '0);
+        filled <= (filled & ~freeing) |
+            (segment_fill ? PAYLOAD_SEGMENTS'(1) << ingest_hitbuf_word_addr.segment : '0);
         free_count <= free_count - FreeW'(segment_take) +
             (ctl_ingest_payload_free ? FreeW'(ctl_ingest_payload_segments) : '0);
         if (ingest_ctl_fill_done) begin
           frame_filled <= frame_filled + 1'b1;
         end
+        // the newest ended frame with a stored word, until its free pulse
+        if (frame_in_delayed && frame_writes) begin
+          stored_pending <= 1'b1;
+          stored_last <= frame_parsed;
+        end else if (ctl_ingest_payload_free && frame_freed == stored_last) begin
+          stored_pending <= 1'b0;
+        end
       end
     end
 
-    // the room check of the input covers the next two words with a segment to spare
-    assign payload_room = free_count > FreeW'(2);
+    // Ingest takes a segment a cycle before its write reaches this port, so the input room check
+    // can see one segment fewer than counted here.
+    assign payload_room = free_count > FreeW'(1);
 
-    // A frame starts on the segment after the last one taken, and its words follow one another
-    // in ring order.
+    // words of all frames follow one another in ring order
     a_payload_contiguous :
-    assert property (ingest_hitbuf_word_en |->
-                     (write_boundary ?
-                      ingest_hitbuf_word_addr.offset == '0 &&
-                      ingest_hitbuf_word_addr.segment == next_take :
-                      ingest_hitbuf_word_addr == addr_after));
+    assert property (ingest_hitbuf_word_en |-> ingest_hitbuf_word_addr == write_expected);
 
     a_payload_segment_free :
     assert property (segment_take |-> !held[ingest_hitbuf_word_addr.segment] && free_count != '0);
 
+    a_payload_write_taken :
+    assert property (ingest_hitbuf_word_en && !segment_take |->
+                     held[ingest_hitbuf_word_addr.segment]);
+
+    a_payload_write_not_freed :
+    assert property (ingest_hitbuf_word_en |-> !freeing[ingest_hitbuf_word_addr.segment]);
+
     a_payload_frees_held :
     assert property ((freeing & ~held) == '0);
 
+    a_payload_frees_filled :
+    assert property ((freeing & ~filled) == '0);
+
     a_payload_free_count :
-    assert property (free_count == FreeW'(PAYLOAD_SEGMENTS - $countones(held)));
+    assert property (free_count <= FreeW'(PAYLOAD_SEGMENTS) &&
+                     free_count == FreeW'(PAYLOAD_SEGMENTS - $countones(
+        held
+    )));
+
+    a_payload_take_with_free :
+    assert property (u_parse.g_segments.segment_take_s1 |->
+                     u_parse.g_segments.free_segments_s1 != '0);
+
+    a_payload_free_bound :
+    assert property (u_parse.g_segments.free_segments_s1 <= FreeW'(PAYLOAD_SEGMENTS));
 
     a_payload_frame_segments :
-    assert property (frame_takes <= FRAME_SEGMENTS_W'(FRAME_SEGMENTS_MAX));
+    assert property (frame_fills <= FRAME_SEGMENTS_W'(FRAME_SEGMENTS_MAX));
 
     a_summary_segments :
     assert property (ingest_ctl_fill_done |-> frame_filled != frame_parsed &&
@@ -410,6 +440,10 @@ module hrl_ingest_checker
     a_freed_segments :
     assert property (ctl_ingest_payload_free |-> frame_freed != frame_filled &&
                      ctl_ingest_payload_segments == frame_segments[frame_freed]);
+
+    // busy from the first write of a frame through the free pulse of the newest frame that wrote
+    a_payload_busy :
+    assert property (ingest_ctl_payload_busy == (frame_writes || stored_pending));
 
     a_pointer_with_row :
     assert property (ingest_hitbuf_ptr_en == ingest_store_row_en &&
@@ -426,6 +460,12 @@ module hrl_ingest_checker
     c_payload_wraps :
     cover property (segment_take && ingest_hitbuf_word_addr.segment == '0 && held != '0);
 
+    c_payload_shared :
+    cover property (ingest_hitbuf_word_en && !frame_written && ingest_hitbuf_word_addr.offset != '0);
+
+    c_payload_open_after_free :
+    cover property (!frame_writes && !stored_pending && held != '0);
+
     c_payload_held_by_segments :
     cover property (ctl_ingest_enable && s_axis_tvalid && !s_axis_tready && free_count < 2);
   end else begin : g_no_payload
@@ -436,6 +476,9 @@ module hrl_ingest_checker
 
     a_no_payload_segments :
     assert property (ingest_ctl_fill_done |-> ingest_ctl_fill_summary.payload_segments == '0);
+
+    a_no_payload_busy :
+    assert property (!ingest_ctl_payload_busy);
   end
 
   // coverage

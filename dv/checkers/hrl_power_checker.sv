@@ -448,11 +448,17 @@ module hrl_power_checker
     // payload segments of parse, payload writes and the pointer at commit
     task automatic add_ingest_payload(inout int unsigned flops, inout int unsigned loaded);
       add(flops, loaded, $bits(u_ingest.u_parse.write_addr_s1) + $bits(
-          u_ingest.u_parse.g_segments.segment_open_s1) + $bits(
-          u_ingest.u_parse.g_segments.frame_segments_s1), u_ingest.u_parse.word_valid_s1);
-      add(flops, loaded, $bits(u_ingest.u_parse.g_segments.free_segments_s1) + $bits(
-          u_ingest.u_parse.ingest_ctl_payload_busy),
+          u_ingest.u_parse.g_segments.segment_open_s1), u_ingest.u_parse.payload_write_s1);
+      add(flops, loaded, $bits(u_ingest.u_parse.g_segments.frame_segments_s1),
+          u_ingest.u_parse.frame_end_s1 || u_ingest.u_parse.g_segments.segment_fill_s1);
+      add(flops, loaded, $bits(u_ingest.u_parse.g_segments.free_segments_s1),
           u_ingest.u_parse.g_segments.segment_take_s1 || u_ingest.u_parse.ctl_ingest_payload_free);
+      add(flops, loaded, $bits(u_ingest.u_parse.g_segments.frame_stored_s1) + $bits(
+          u_ingest.u_parse.g_segments.frames_pending_s1) + $bits(
+          u_ingest.u_parse.g_segments.frames_stored_s1) + $bits(
+          u_ingest.u_parse.ingest_ctl_payload_busy),
+          u_ingest.u_parse.payload_write_s1 || u_ingest.u_parse.frame_end_s1 ||
+          u_ingest.u_parse.ctl_ingest_payload_free);
       add(flops, loaded, $bits(u_ingest.u_parse.ingest_hitbuf_word_en), 1'b1);
       add(flops, loaded, $bits(u_ingest.u_parse.ingest_hitbuf_word_addr) + $bits(
           u_ingest.u_parse.ingest_hitbuf_word_wdata), u_ingest.u_parse.payload_write_s1);

@@ -9,9 +9,9 @@ module hrl_power_payload_checker
     input logic          [FRAME_SEGMENTS_W-1:0] ctl_ingest_payload_segments
 );
 
-  // macro tiling of the segments and pointer tables, rows and macros per row
-  localparam int unsigned SEGMENT_ROWS = ram_rows(SEGMENT_WORDS, AXIS_IN_W);
-  localparam int unsigned SEGMENT_COLS = ram_columns(SEGMENT_WORDS, AXIS_IN_W);
+  // macro tiling of the banks and pointer tables, rows and macros per row
+  localparam int unsigned BANK_ROWS = ram_rows(SEGMENT_WORDS, AXIS_IN_W);
+  localparam int unsigned BANK_COLS = ram_columns(SEGMENT_WORDS, AXIS_IN_W);
   localparam int unsigned POINTER_ROWS = ram_rows(MAX_HITS, $bits(payload_ptr_t));
   localparam int unsigned POINTER_COLS = ram_columns(MAX_HITS, $bits(payload_ptr_t));
 
@@ -20,7 +20,7 @@ module hrl_power_payload_checker
   logic [PAYLOAD_SEGMENTS-1:0] segment_owned;
   logic [PAYLOAD_SEGMENTS-1:0] segment_take;
   int unsigned free_tail;
-  longint unsigned segment_edges[PAYLOAD_SEGMENTS][SEGMENT_ROWS];
+  longint unsigned bank_edges[PAYLOAD_BANKS][BANK_ROWS];
 
   always_comb begin
     for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
@@ -46,24 +46,37 @@ module hrl_power_payload_checker
     end
   end
 
-  // payload segments
-  for (genvar segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin : g_segment
-    for (genvar row = 0; row < SEGMENT_ROWS; row++) begin : g_row
-      logic segment_gclk;
+  // A bank holds one lane of the four segments of its group, so it may be clocked while any of
+  // them is owned or being taken.
+  logic [PAYLOAD_BANKS-1:0] bank_owned;
 
-      assign segment_gclk =
-          g_hitbuf.u_hitbuf.g_segment[segment].u_segment.g_macro.g_row[row].row_gclk;
+  always_comb begin
+    for (int unsigned bank = 0; bank < PAYLOAD_BANKS; bank++) begin
+      int unsigned first;
+      first = bank / PAYLOAD_LANES * PAYLOAD_LANES;
+      bank_owned[bank] = 1'b0;
+      for (int unsigned segment = first; segment < first + PAYLOAD_LANES; segment++) begin
+        bank_owned[bank] |= segment_owned[segment] || segment_take[segment];
+      end
+    end
+  end
 
-      a_free_segment_unclocked :
-      assert property (@(posedge segment_gclk) disable iff (!rst_sync_n)
-          segment_owned[segment] || segment_take[segment]);
+  // payload banks
+  for (genvar bank = 0; bank < PAYLOAD_BANKS; bank++) begin : g_bank
+    for (genvar row = 0; row < BANK_ROWS; row++) begin : g_row
+      logic bank_gclk;
 
-      a_reset_segment_unclocked :
-      assert property (@(posedge segment_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
+      assign bank_gclk = g_hitbuf.u_hitbuf.g_bank[bank].u_bank.g_macro.g_row[row].row_gclk;
 
-      always @(posedge segment_gclk) begin
+      a_free_bank_unclocked :
+      assert property (@(posedge bank_gclk) disable iff (!rst_sync_n) bank_owned[bank]);
+
+      a_reset_bank_unclocked :
+      assert property (@(posedge bank_gclk) rst_sync_n || !u_power_macro_checker.reset_held);
+
+      always @(posedge bank_gclk) begin
         if (rst_sync_n) begin
-          segment_edges[segment][row]++;
+          bank_edges[bank][row]++;
         end
       end
     end
@@ -111,12 +124,12 @@ module hrl_power_payload_checker
   // Flop bits of hrl_hitbuf, added to the count of the power checker, which is also built for S
   // and so cannot name hrl_hitbuf. The RAM read flags load every cycle, the row select and the
   // held read data are counted at the read.
-  logic [PAYLOAD_SEGMENTS-1:0] segment_read;
+  logic [PAYLOAD_BANKS-1:0] bank_read;
   logic [NUM_CTX-1:0] pointer_read;
 
-  for (genvar segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin : g_segment_read
-    assign segment_read[segment] = g_hitbuf.u_hitbuf.g_segment[segment].u_segment.en
-        && !g_hitbuf.u_hitbuf.g_segment[segment].u_segment.we;
+  for (genvar bank = 0; bank < PAYLOAD_BANKS; bank++) begin : g_bank_read
+    assign bank_read[bank] = g_hitbuf.u_hitbuf.g_bank[bank].u_bank.en
+        && !g_hitbuf.u_hitbuf.g_bank[bank].u_bank.we;
   end
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_pointer_read
@@ -125,29 +138,36 @@ module hrl_power_payload_checker
   end
 
   always @(negedge clk) begin
-    int unsigned segment_flag_bits;
-    int unsigned segment_read_bits;
+    int unsigned bank_flag_bits;
+    int unsigned bank_read_bits;
     int unsigned pointer_flag_bits;
     int unsigned pointer_read_bits;
     int unsigned flops;
     int unsigned loaded;
-    segment_flag_bits = $bits(g_hitbuf.u_hitbuf.g_segment[0].u_segment.g_macro.read_s1);
-    segment_read_bits = $bits(g_hitbuf.u_hitbuf.g_segment[0].u_segment.g_macro.row_sel_s1) +
-        $bits(g_hitbuf.u_hitbuf.g_segment[0].u_segment.g_macro.rdata_hold_s1);
+    bank_flag_bits = $bits(g_hitbuf.u_hitbuf.g_bank[0].u_bank.g_macro.read_s1);
+    bank_read_bits = $bits(g_hitbuf.u_hitbuf.g_bank[0].u_bank.g_macro.row_sel_s1) +
+        $bits(g_hitbuf.u_hitbuf.g_bank[0].u_bank.g_macro.rdata_hold_s1);
     pointer_flag_bits = $bits(g_hitbuf.u_hitbuf.g_ctx[0].u_ptr_table.g_macro.read_s1);
     pointer_read_bits = $bits(g_hitbuf.u_hitbuf.g_ctx[0].u_ptr_table.g_macro.row_sel_s1) +
         $bits(g_hitbuf.u_hitbuf.g_ctx[0].u_ptr_table.g_macro.rdata_hold_s1);
     if (rst_sync_n) begin
-      flops = $bits(g_hitbuf.u_hitbuf.emit_segment_s1) + $bits(g_hitbuf.u_hitbuf.walk_ctx_s1) +
-          PAYLOAD_SEGMENTS * (segment_flag_bits + segment_read_bits) +
+      flops = $bits(g_hitbuf.u_hitbuf.emit_bank_s1) + $bits(g_hitbuf.u_hitbuf.walk_ctx_s1) +
+          $bits(g_hitbuf.u_hitbuf.hold_valid_s1) + $bits(g_hitbuf.u_hitbuf.hold_word_s1) +
+          PAYLOAD_BANKS * (bank_flag_bits + bank_read_bits) +
           NUM_CTX * (pointer_flag_bits + pointer_read_bits);
-      loaded = PAYLOAD_SEGMENTS * segment_flag_bits + NUM_CTX * pointer_flag_bits + $countones(
-          segment_read) * segment_read_bits + $countones(pointer_read) * pointer_read_bits;
+      loaded = PAYLOAD_BANKS * bank_flag_bits + NUM_CTX * pointer_flag_bits + $countones(
+          bank_read) * bank_read_bits + $countones(pointer_read) * pointer_read_bits;
       if (g_hitbuf.u_hitbuf.emit_hitbuf_word_en) begin
-        loaded += $bits(g_hitbuf.u_hitbuf.emit_segment_s1);
+        loaded += $bits(g_hitbuf.u_hitbuf.emit_bank_s1);
       end
       if (g_hitbuf.u_hitbuf.walk_store_row_en) begin
         loaded += $bits(g_hitbuf.u_hitbuf.walk_ctx_s1);
+      end
+      if (g_hitbuf.u_hitbuf.hold_update) begin
+        loaded += $bits(g_hitbuf.u_hitbuf.hold_valid_s1);
+      end
+      if (g_hitbuf.u_hitbuf.hold_load) begin
+        loaded += $bits(g_hitbuf.u_hitbuf.hold_word_s1);
       end
       u_power_checker.hitbuf_bits = flops;
       u_power_checker.hitbuf_loaded_sum += longint'(loaded);
@@ -155,12 +175,12 @@ module hrl_power_payload_checker
   end
 
   initial begin
-    for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
-      for (int unsigned row = 0; row < SEGMENT_ROWS; row++) begin
-        segment_edges[segment][row] = 0;
+    for (int unsigned bank = 0; bank < PAYLOAD_BANKS; bank++) begin
+      for (int unsigned row = 0; row < BANK_ROWS; row++) begin
+        bank_edges[bank][row] = 0;
       end
     end
-    u_power_macro_checker.payload_macros = PAYLOAD_SEGMENTS * SEGMENT_ROWS * SEGMENT_COLS
+    u_power_macro_checker.payload_macros = PAYLOAD_BANKS * BANK_ROWS * BANK_COLS
         + NUM_CTX * POINTER_ROWS * POINTER_COLS;
   end
 
@@ -168,9 +188,9 @@ module hrl_power_payload_checker
   always @(negedge clk) begin
     longint unsigned enables;
     enables = 0;
-    for (int unsigned segment = 0; segment < PAYLOAD_SEGMENTS; segment++) begin
-      for (int unsigned row = 0; row < SEGMENT_ROWS; row++) begin
-        enables += segment_edges[segment][row] * longint'(SEGMENT_COLS);
+    for (int unsigned bank = 0; bank < PAYLOAD_BANKS; bank++) begin
+      for (int unsigned row = 0; row < BANK_ROWS; row++) begin
+        enables += bank_edges[bank][row] * longint'(BANK_COLS);
       end
     end
     u_power_macro_checker.payload_enables = enables;
