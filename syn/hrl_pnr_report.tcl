@@ -1,10 +1,10 @@
 package require json
 
-set row_format "%-6s %-6s %-6s %5s %9s %9s %9s %9s %7s %7s %10s %6s %7s"
+set row_format "%-6s %-6s %9s %-6s %5s %9s %9s %9s %9s %7s %7s %10s %6s %7s"
 set cell_limit 40000
 
 if {[info exists ::env(HRL_HEADER)]} {
-  puts [format $row_format build corner routed drc setup_ps hold_ps recov_ps remov_ps \
+  puts [format $row_format build corner period_ps routed drc setup_ps hold_ps recov_ps remov_ps \
     synth cells area_um2 macros flow_s]
   exit 0
 }
@@ -187,6 +187,7 @@ read_db $results_dir/6_final.odb
 read_sdc $results_dir/6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $results_dir/6_final.spef
+set period [format %g [get_property [get_clocks clk] period]]
 set routed [expr {[design_is_routed] ? "yes" : "no"}]
 
 if {$routed ne "yes"} {
@@ -205,10 +206,10 @@ foreach corner $corners {
     if {$slack eq "-"} {
       fail "build $build has no $check check at $corner"
     } elseif {[negative $slack]} {
-      fail "build $build $check slack [slack_text $slack] ps at $corner"
+      fail "build $build $check slack [slack_text $slack] ps at $corner, period $period ps"
     }
   }
-  lappend rows [format $row_format $build $corner $routed $violations \
+  lappend rows [format $row_format $build $corner $period $routed $violations \
     [slack_text $setup] [slack_text $hold] [slack_text $recovery] [slack_text $removal] \
     $synth_cells $cells [format "%.1f" $area] $macros $seconds]
 }

@@ -170,7 +170,7 @@ if {$top ne "hrl_top"} {
 }
 
 set summary [open $out_dir/summary.txt w]
-puts $summary "build $build, top $top, ASAP7 slow corner (RVT SS), clock clk 2083 ps, netlist after synthesis"
+puts $summary "build $build, top $top, ASAP7 slow corner (RVT SS), clock clk [format %g $period] ps, netlist after synthesis"
 puts $summary [format "synthesis wall time       %s s" $::env(HRL_SECONDS)]
 puts $summary [format "standard cells            %d" $cell_count]
 puts $summary [format "flops                     %d" $flop_count]

@@ -7,6 +7,7 @@ set out_dir $::env(HRL_OUT)
 set nickname hrl_[string tolower $build]
 set failures {}
 set lines {}
+cd $::env(HRL_ROOT)
 
 proc fail {message} {
   lappend ::failures $message
@@ -60,12 +61,9 @@ foreach {inst module} $units {
       fail "unit $unit has no parasitics $spef, run make -C syn pnr-$run"
     }
     set checksums $::env(HRL_PNR_ROOT)/$run/inputs.sha256
-    set here [pwd]
-    cd $::env(HRL_ROOT)
     if {[catch {exec sha256sum --quiet -c $checksums} message]} {
       lappend stale pnr-$run "its input files differ from those of the run ([lindex [split $message \n] 0])"
     }
-    cd $here
     set settings $::env(HRL_PNR_ROOT)/$run/settings.txt
     if {[catch {exec diff -q $settings $out_dir/settings_$unit.txt} message]} {
       lappend stale pnr-$run "its config settings differ from those of the run ([lindex [split $message \n] 0])"
@@ -77,7 +75,7 @@ foreach {inst module} $units {
     set sources [read $file]
     close $file
     foreach source $sources {
-      if {[file mtime [file join $::env(HRL_ROOT) $source]] > [file mtime $synth]} {
+      if {[file mtime $source] > [file mtime $synth]} {
         lappend stale pnr-synth-$run "its netlist is older than [file tail $source]"
         break
       }
@@ -147,7 +145,7 @@ report_parasitic_annotation
 
 # the block's own constraints, those of make synth
 read_sdc $::env(HRL_SDC)
-set io_reference $::io_reference
+set period [format %g [get_property [get_clocks clk] period]]
 
 # A routed unit's clock is propagated through its own tree. The clock of a synthesized unit is made
 # ideal at the clock pins of its registers and gates, with no latency and no transition, because
@@ -159,8 +157,6 @@ foreach inst $synthesized {
   set clock_pins [get_pins -quiet [list $inst/*/CLK $inst/*/clk]]
   set_clock_latency 0 $clock_pins
   set_assigned_transition 0 $clock_pins
-}
-foreach inst $synthesized {
   if {[dict get $units $inst] eq "hrl_ctl"} {
     set_false_path -from [get_cells $inst/u_reset_sync.*]
   } else {
@@ -281,6 +277,7 @@ foreach net [get_nets *] {
 }
 
 # worst setup and hold slack of every class of path
+set class_format "%-5s %-38s %-18s %-18s %9s %9s  %s"
 set class_lines {}
 proc class_line {class name driver receiver setup hold} {
   set setup_text none
@@ -291,8 +288,8 @@ proc class_line {class name driver receiver setup hold} {
     set path "$start -> $end"
   }
   set hold_text [expr {[llength $hold] > 0 ? [ps [lindex $hold 0]] : "none"}]
-  lappend ::class_lines [format "%-5s %-38s %-18s %-18s %9s %9s  %s" $class $name $driver \
-    $receiver $setup_text $hold_text $path]
+  lappend ::class_lines [format $::class_format $class $name $driver $receiver $setup_text \
+    $hold_text $path]
   foreach {check result} [list setup $setup hold $hold] {
     if {[llength $result] > 0 && [lindex $result 0] < 0.0} {
       fail "$class $name $driver $receiver: $check slack [ps [lindex $result 0]] ps"
@@ -303,8 +300,8 @@ proc class_line {class name driver receiver setup hold} {
 foreach key [lsort [dict keys $rows_seen]] {
   lassign $key pattern class driver receiver
   if {![dict exists $crossings $key]} {
-    lappend class_lines [format "%-5s %-38s %-18s %-18s %9s %9s  %s" row "$pattern ($class)" \
-      $driver $receiver - - "not read by $receiver"]
+    lappend class_lines [format $class_format row "$pattern ($class)" $driver $receiver - - \
+      "not read by $receiver"]
     continue
   }
   set pins [dict get $crossings $key]
@@ -382,7 +379,7 @@ foreach {inst module} $units {
 set corner_name [dict get {WC {slow corner (RVT SS)} BC {fast corner (RVT FF)}} $corner]
 set routed_names [lmap inst [dict keys $routed] {dict get $units $inst}]
 set synthesized_names [lmap inst $synthesized {dict get $units $inst}]
-out "build $build, hrl_top over its unit netlists, $corner, ASAP7 $corner_name, clock clk 2083 ps"
+out "build $build, hrl_top over its unit netlists, $corner, ASAP7 $corner_name, clock clk $period ps"
 if {[llength $synthesized] == 0} {
   out "every unit routed, with its own clock tree and parasitics"
 } else {
@@ -413,7 +410,8 @@ out "skew between the reference clocks of two units joined by a row (ps). For ho
 receiver clock less the early driver clock, at most $budget_skew_ps. For setup, the late driver\
 clock less the early receiver clock, at most $budget_wire_ps with the wire ideal. A pair with a\
 synthesized unit has no skew to compare."
-out [format "%-18s %-18s %8s %8s  %s" driver receiver hold setup rows]
+set pair_format "%-18s %-18s %8s %8s  %s"
+out [format $pair_format driver receiver hold setup rows]
 set pairs {}
 foreach key [dict keys $crossings] {
   lassign $key pattern class driver receiver
@@ -423,14 +421,14 @@ foreach pair [lsort [dict keys $pairs]] {
   lassign $pair driver receiver
   set rows [join [lsort -unique [dict get $pairs $pair]] " "]
   if {$driver in $synthesized || $receiver in $synthesized} {
-    out [format "%-18s %-18s %8s %8s  %s" $driver $receiver - - $rows]
+    out [format $pair_format $driver $receiver - - $rows]
     continue
   }
   lassign [dict get $reference $driver] driver_early driver_late
   lassign [dict get $reference $receiver] receiver_early receiver_late
   set hold_skew [expr {$receiver_late - $driver_early}]
   set setup_skew [expr {$driver_late - $receiver_early}]
-  out [format "%-18s %-18s %8s %8s  %s" $driver $receiver [ps $hold_skew] [ps $setup_skew] $rows]
+  out [format $pair_format $driver $receiver [ps $hold_skew] [ps $setup_skew] $rows]
   if {$hold_skew > $budget_skew_ps} {
     fail "the reference clock of $receiver is up to [ps $hold_skew] ps after that of $driver, more\
 than the $budget_skew_ps ps of hold skew that the budget allows"
@@ -455,9 +453,6 @@ foreach {interface inst} $interfaces {
 
 out ""
 out "worst slack by class of path (ps)"
-out [format "%-5s %-38s %-18s %-18s %9s %9s  %s" class name driver receiver setup hold \
-  "worst setup path"]
-foreach line $class_lines {
-  out $line
-}
+out [format $class_format class name driver receiver setup hold "worst setup path"]
+lappend lines {*}$class_lines
 write_summary
