@@ -112,6 +112,17 @@ s_axis_tvalid low, and m_axis_tready is high in every second cycle.
    * - rate_one_sample_n1, rate_one_sample_n64
      - 210 frames of 1 or 64 one-sample hits, measured against the rate
        bound
+   * - rate_long_short, rate_long_burst
+     - a 1,024-hit frame of 15-sample hits followed by 16 one-hit frames of
+       15-sample hits, and a 1,024-hit frame of 28-sample hits followed by
+       200 one-hit frames of one sample. The short frames share the last
+       segment of the long one, so the input must not wait for a segment
+       per frame. Each group is sent four times with every hit in a cell of
+       its own and measured over the last three against the rate bound
+   * - rate_short_hits
+     - a frame of 1,024 one-sample hits followed by 100 one-hit frames of
+       one sample, so the beats of the long frame are ready well before its
+       walk ends, sent and measured like rate_long_short
    * - stall_long
      - 15-sample hits at full load with the output stalled for 5,000 cycles
        between frames
@@ -120,9 +131,9 @@ s_axis_tvalid low, and m_axis_tready is high in every second cycle.
    * - flow_ring_wrap
      - about 2,700 frames that take the ID stack ring, the cluster record
        ring and the payload segments round at least three times, with at
-       least three reservations straddling the end of each. Frames of 1 to 4
-       segments are placed to straddle the last segment, and a 1,024-hit
-       frame of eight-word hits holds a dropped hit and null words
+       least three reservations straddling the end of each. Twelve frames of
+       2,048 to 8,192 words lie among small frames, and a 1,024-hit frame of
+       eight-word hits holds a dropped hit and null words
    * - flow_ring_wrap_short
      - four frames of 1,000 two-word hits and one of 300, singletons with
        ten four-hit tracks in each frame, whose last frame's entries run over
@@ -160,6 +171,53 @@ s_axis_tvalid low, and m_axis_tready is high in every second cycle.
      - STATUS and FRAMES_IN at idle after loads of every kind, STATUS bits
        fixed at zero read in mid-frame, under a stalled output and with null
        frames queued, then STATUS at idle after the rings were full
+   * - payload_share_ready
+     - 6,000 frames of 1 to 4 hits of 2 to 8 words with the output always
+       ready, under alternating input, input gaps of 50% and 30% and full
+       rate, so consecutive frames share segments and the emitter reads the
+       segment that parse writes. Then 900 frames of one straight track of
+       2, 8 or 16 eight-word hits, offered just below the output rate so
+       that both payload ports are busy in nearly every cycle. The words go
+       round the payload at least three times
+   * - payload_share_stall
+     - 6,000 such frames under output stalls of 10% to 70%, alternating
+       output and alternating input and output, with a stall of 500 to 6,000
+       cycles every 250 frames and a frame without stored words after about
+       one frame in 33, at least three times round the payload
+   * - payload_ring_edges
+     - three rounds of frames that end exactly on a segment end, one word
+       before it and one word after it, frames of 2,048, 2,047 and 2,046
+       words, 1,024 hits of 28 samples from a non-zero offset (words in five
+       segments) and from offset 0, small frames across segment ends up to
+       segment 11, and the wrap from segment 11 to segment 0 inside an
+       8,192-word frame, inside a hit or on a frame end
+   * - payload_errors
+     - two rounds of hits cut short by tlast across a segment end with the
+       header on either side, aborts on a reserved word type or a loss of
+       step after stored words that reach, cross or end on a segment end,
+       runs of frames without stored words at a segment end, and 1,025 to
+       1,064 hits under each OVF_POLICY near segment ends, whose headers
+       past the 1,024th are never stored
+   * - payload_fill_release
+     - from ring positions 0, 5,000 and 22,628, under a 40,000-cycle output
+       stall, frames of five- to eight-word hits with 2,000 words more than
+       the payload holds, then 400 null, one-hit and short frames. The
+       payload fills and holds the input back, and every frame leaves in
+       order once the stall ends
+   * - payload_fill_reset
+     - a FILL reset after 23,976 input words under a 100,000-cycle output
+       stall, an EMIT reset while the emitter reads the segment that parse
+       writes, and a LAST reset with the payload full and null frames
+       waiting behind it. Each epoch starts with a one-hit frame that meets
+       the end of INIT, followed by 300 short frames with STATUS reads. On a
+       design that holds one frame per segment the input stops far short of
+       the FILL reset point, and the case stops on the cycle watchdog
+   * - payload_busy_edges
+     - 300 frames of every kind (short, null words and failed headers before
+       the first stored hit, no stored word, cut short, aborted, 100 to 3,000
+       words, one hit), each with STATUS reads before, among and after its
+       first words, a quiesce every third frame and output stalls of 40% in
+       the second half
    * - stream_edges
      - a full-scale 1,024-hit cluster over channels 0 to 255 that ends in
        bin 63, entered at either end and inside, rows along bins 0 and 63
@@ -180,8 +238,8 @@ s_axis_tvalid low, and m_axis_tready is high in every second cycle.
      - under either OVF_POLICY, frames of exactly 1,024 and 1,025 hits with a
        frame straight behind each, the 1,025th hit on the last word or
        followed by more hits or by dropped hits, dropped hits before the
-       1,025th, 1,024 eight-word hits that fill four payload segments with a
-       1,025th behind them, all under long output stalls
+       1,025th, 1,024 eight-word hits (8,192 words, the most that a frame
+       stores) with a 1,025th behind them, all under long output stalls
    * - stream_formats
      - COUNT of 0, 29, 30 and 31 in mid-frame, on the first word and on a
        header with tlast, every reserved header bit, reserved bits on the
@@ -311,6 +369,8 @@ s_axis_tvalid low, and m_axis_tready is high in every second cycle.
        FILL, WALK, EMIT, SCRUB or LAST reset after about one frame in
        seventeen
 
+The payload cases aim at the payload of F and run in both builds.
+
 The flow_reset cases start every epoch with a one-hit frame, so a word is
 offered from the first edge after rst_n rises and meets the first cycle after
 INIT. After every second reset the first access is a CTRL write of all ones,
@@ -431,7 +491,7 @@ that only exercises a rule is not counted as its check.
      - every case
      - pready of every access phase out of reset, every STATUS read
    * - EMIT_BUSY and PAYLOAD_BUSY (Busy bits)
-     - every case
+     - every case, payload_busy_edges, payload_errors
      - every STATUS read against the port events, see above
    * - counters, DRAIN_LAST and DRAIN_MAX under traffic, CTX_BUSY, WALK_ACTIVE
        and SCRUB_ACTIVE (Counter and status timing)
@@ -443,11 +503,20 @@ that only exercises a rule is not counted as its check.
      - DRAIN_LAST and DRAIN_MAX against the model, walk checker assertions
    * - sustained rates and the ideal schedule (Sustained rates)
      - rate_*, throughput_s, throughput_f
-     - rate below 98% of the bound, see Rate measurement
+     - rate below 98% of the bound or output rate more than 1% above it,
+       see Rate measurement
    * - buffers full, no word lost, frames in order (Frame flow and throughput,
        Requests that meet)
      - flow_*, stall_long, stream_stall_alternate, stress_alternate
      - output beats, fill-time windows, cycle watchdog
+   * - payload shared by consecutive frames, a segment taken at its first
+       word and freed with the frame that fills it, a parse write and an
+       emitter read on one payload RAM (Frame flow and throughput, Requests
+       that meet)
+     - payload_*, rate_long_short, rate_long_burst, flow_ring_wrap,
+       stream_full_frames
+     - payload assertions of the ingest, hitbuf and payload power checkers,
+       output beats, cycle watchdog
    * - counters of 32 bits that wrap (Registers)
      - ctl_counter_width, sequence_wrap, stream_dropped_limit
      - values of up to 18 bits only, because a wrap needs 2^32 events
@@ -677,7 +746,8 @@ on the testbench from before the alternating traffic mode or the writes
 beside a word, which change nothing for cases that do not use them. Every
 run of the sweep was made before the port checks, the INIT and STATUS checks
 and the spec cases were added to the testbench, and the sweep has not been
-repeated with them.
+repeated with them. The payload cases and rate_long_short, rate_long_burst
+and rate_short_hits are newer than the sweep and were not part of it.
 
 .. list-table::
    :header-rows: 1
@@ -766,14 +836,56 @@ The rate cases run with the output ready and the input valid in every cycle.
 The model works out the ideal schedule of the interface specification
 (section Sustained rates) from the accepted hits and words of each frame and
 from the length of its own expected output of that frame, and passes the
-bound over frames 10 to 209 (j = 9, m = 209) to the testbench. The testbench
-measures the output-side rate between the last output beats of frames 9 and
-209 and the input-side rate between their last input words. It prints both
-with the bound on a ``throughput`` line, which ``make figures`` collects, and
-fails the case when either is below 98% of the bound. A case also fails when
-its window does not hold the words and beats that the model expects, or when
-tvalid or tready was low inside the window. The output beats are compared
-with the model and the label check runs as in every other case.
+bound over frames j + 1 to m to the testbench. The window of the cases of 210
+frames is frames 10 to 209 (j = 9, m = 209). rate_long_short, rate_long_burst
+and rate_short_hits send their group of frames four times, and the window
+starts at the last frame of the first group, so the first group fills the
+buffers and the other three are measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cases
+     - frames
+     - j
+     - m
+   * - every other rate case
+     - 210
+     - 9
+     - 209
+   * - rate_long_short
+     - 68
+     - 16
+     - 67
+   * - rate_long_burst
+     - 804
+     - 200
+     - 803
+   * - rate_short_hits
+     - 404
+     - 100
+     - 403
+
+The testbench measures the output-side rate between the last output beats
+of frames j and m and the input-side rate between their last input words. It
+prints both with the bound on a ``throughput`` line, which ``make figures``
+collects. The case fails when either rate is below 98% of the bound, and
+when the output side takes fewer than 99% of the cycles of the bound (a rate
+more than 1% above it), because the ideal schedule then misses a limit of the
+design. A case also fails when its window does not hold the words and beats
+that the model expects, or when tvalid or tready was low inside the window.
+The output beats are compared with the model and the label check runs as in
+every other case.
+
+The term r(k) of o(k), which holds the last beat of a frame until its walk
+ends, never changes the bound in the windows of the rate cases. It is checked
+by the model unit test ``test_frame_record_waits_for_the_walk`` in
+``dv/model/test_hrl_rate.py`` instead, with a frame of 1,024 one-sample hits
+followed by two one-hit frames.
+
+On a design that holds one frame per payload segment (revision 8af5606),
+rate_long_short and rate_long_burst measured 60% and 57% of their bounds in
+F, because no more than 12 frames could hold payload words at a time.
 
 Checkers
 --------
@@ -791,11 +903,11 @@ records may wait after its walk ends (Bounded response). Their cover
 properties form the cover points of the test plan, and ``make coverage``
 fails if any is never hit. Every access to a
 macro row must fall in a cycle in which that row's gate enable is high, every
-access to a cell bank, hit table, pointer table or payload segment in a cycle
+access to a cell bank, hit table, pointer table or payload bank in a cycle
 in which that RAM's own gate term is high, and no macro row may see a clock
 edge while reset is held or while no frame owns it. A bank gate may open
 without an access only for a commit write dropped as a collision, and a
-payload segment is clocked in exactly the cycles of its accesses.
+payload bank is clocked in exactly the cycles of its accesses.
 
 The power checker counts, every cycle, the flop bits whose enable is on and
 whose clock gate is open, and the cell-bank accesses of fill and walk. It
@@ -807,8 +919,137 @@ register bit is counted, also those that synthesis removes as constant or
 unused. A new register must still be added to the checker with its enable,
 and the total can be compared with the flop and memory bits of a Yosys
 elaboration before optimization (``proc`` without ``opt``). The flops of
-``hrl_hitbuf`` are added by the payload checker, because the power checker is
-also built for S, whose file list has no ``hrl_hitbuf``.
+``hrl_hitbuf``, the held word among them, are added by
+``hrl_power_payload_checker``, because the power checker is also built for S,
+whose file list has no ``hrl_hitbuf``.
+
+Payload checks
+~~~~~~~~~~~~~~
+
+In F the ingest checker keeps a model of the payload from the write port of
+parse and the free pulses of ctl. A write at offset 0 takes a segment and a
+write at offset 2,047 fills it. The model holds the address of the next
+write, the segments taken and filled, the free count, the number of segments
+that each frame fills, and whether a frame that stored words is still
+waiting for its free pulse. A free pulse returns its count of segments in
+ring order, oldest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property (hrl_ingest_checker)
+     - statement
+   * - a_payload_contiguous
+     - every write is at the address after the previous write in ring order,
+       across frame ends, and the first write after reset is at offset 0 of
+       segment 0
+   * - a_payload_segment_free
+     - a write at offset 0 is to a segment that is not taken, with the free
+       count above zero
+   * - a_payload_write_taken
+     - every other write is to a taken segment
+   * - a_payload_write_not_freed
+     - no write is to a segment that a free pulse returns in the same cycle
+   * - a_payload_frees_held, a_payload_frees_filled
+     - a free pulse returns only segments that are taken and filled
+   * - a_payload_free_count
+     - the free count is at most 12 and equals 12 less the taken segments
+   * - a_payload_take_with_free, a_payload_free_bound
+     - the take of parse finds its own free count (free_segments_s1) above
+       zero, and that count never exceeds 12
+   * - a_payload_frame_segments
+     - a frame fills at most FRAME_SEGMENTS_MAX = 4 segments
+   * - a_summary_segments
+     - payload_segments of each fill summary is the number of segments that
+       its frame filled
+   * - a_freed_segments
+     - each free pulse comes for the oldest frame not yet freed and carries
+       the count of its fill summary
+   * - a_payload_busy
+     - ingest_ctl_payload_busy is high exactly while the frame in parse has
+       written a word, or a frame that wrote words has ended and the free
+       pulse of the newest such frame has not come
+   * - a_ready_with_room
+     - s_axis_tready is high when ctl enables the input, the commit queue has
+       room and at least two segments are free. Parse takes a segment a
+       cycle before its write reaches the port, so the check allows for one
+       segment fewer than the model counts
+   * - a_no_payload_writes, a_no_payload_segments, a_no_payload_busy (S)
+     - no payload or pointer write, no segment count and no payload busy
+
+The hitbuf checker compares the lane, offset[1:0], of the emitter's read
+with those of the held word and of the new write, from the addresses at the
+ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property (hrl_hitbuf_checker)
+     - statement
+   * - a_word_bank_exclusive, a_one_word_write
+     - no bank is read and written in one cycle, and at most one bank is
+       written
+   * - a_bank_gate_exact
+     - the gate of each bank is open in exactly the cycles in which it is
+       read or written, and equals the enable of its RAM wrapper
+   * - a_hold_no_overflow
+     - the held word and a new word are never both in the lane that the
+       emitter reads, so one held word is enough
+   * - a_hold_written_first
+     - the held word is written exactly when a word is held and the emitter
+       does not read its lane, and never in the same cycle as the new word
+   * - a_read_not_held, a_read_not_filled
+     - no read is of the held word or of the word written in that cycle
+   * - a_ingest_segment_range, a_emit_segment_range
+     - writes and reads name segments 0 to 11
+   * - a_ptr_ctx_exclusive, a_ptr_access_gated, a_ptr_one_source
+     - the pointer table of a context is never accessed by fill and walk in
+       one cycle, every access finds its gate open, and fill never accesses
+       the table of a context whose row the walk selects
+
+At the end of each F case the hitbuf checker prints the payload words, the
+writes deferred by a read of their lane, the cycles with a held word and the
+longest run of cycles in which one held word was blocked.
+
+``hrl_power_payload_checker`` keeps an ownership model of the segments of its
+own. A segment is owned from its write at offset 0 until a free pulse returns
+it, and free pulses return segments in ring order. A bank holds one lane of
+the four segments of its group (segment[3:2]), so a_free_bank_unclocked lets
+a bank row see a clock edge only while one of those four segments is owned
+or being taken, and a_reset_bank_unclocked lets it see none while reset is
+held. The checker also counts the clock edges of every bank row, which the
+macro power checker prints with those of the other macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - checker
+     - reached when
+   * - c_payload_wraps
+     - ingest
+     - segment 0 is taken while other segments are still taken
+   * - c_payload_shared
+     - ingest
+     - the first write of a frame is not at offset 0, so the frame shares a
+       segment with the frame before it
+   * - c_payload_open_after_free
+     - ingest
+     - a segment is still taken while no frame holds stored words
+       (ingest_ctl_payload_busy low)
+   * - c_payload_held_by_segments
+     - ingest
+     - a word is offered and refused with fewer than two segments free
+   * - write_deferred_cover
+     - hitbuf
+     - a write waits because the emitter reads its lane
+   * - hold_blocked_cover
+     - hitbuf
+     - the held word is blocked by a read and the new word is written past
+       it
+   * - hold_and_fill_cover
+     - hitbuf
+     - a new word arrives while a word is held
 
 Formal proof of the walk
 ------------------------
@@ -1568,12 +1809,13 @@ floorplan with automatic macro placement, placement, clock tree, global and
 detailed routing, fill, extraction and the final report. The work folders
 are ``build/pnr/<run>``. The units are laid out one after the other, because
 detailed routing of the loop takes about 21 GB. Before the flow starts, the
-run keeps the checksums of its unit's RTL files and of the config, and the
-commit it was made from. A report script then reads the flow's logs, its
-final metrics and the routed database with its extracted parasitics, and
-prints one row per run and corner. It fails a run whose checksummed files
-have changed since, or one whose port delays differ from those that the SDC
-and the budget table give now.
+run keeps the checksums of its unit's RTL files, of the SDC and of the budget
+table, the config settings as its unit resolves them, and the commit it was
+made from. A report script then reads the flow's logs, its final metrics and
+the routed database with its extracted parasitics, and prints one row per run
+and corner. It fails a run whose checksummed files or settings have changed
+since, or one whose port delays differ from those that the SDC and the budget
+table give now.
 
 .. list-table::
    :header-rows: 1
@@ -1581,6 +1823,9 @@ and the budget table give now.
    * - column
      - meaning
      - pass
+   * - period_ps
+     - clock period of the run's final SDC, at which its slacks were timed
+     - printed
    * - routed
      - every net of the final database has wires
      - yes
@@ -1610,6 +1855,9 @@ and the budget table give now.
 
 The script fails when a log, report or metric it needs is missing or cannot
 be parsed, when a check has no path at a corner, and on any failing column.
+A slack failure names the period as well. The timing summaries of ``make -C
+syn synth-<run>`` and of ``sta-top-F`` and ``sta-top-S`` also give the clock
+period they were timed at.
 A unit's result stands for the release only while the report passes on the
 current revision.
 
@@ -1617,9 +1865,9 @@ current revision.
 from the routed netlist and SPEF of every unit at WC and BC (Horley-TCE
 architecture, Port timing). They fail when a unit has no routed netlist, when
 a port differs in name or width between ``hrl_top`` and a unit netlist, when
-a unit's files or settings differ from those of its layout run, on any
-negative slack, when a row that its receiver reads or an interface of the
-block has no timed path, and when the reference clocks of two joined units
+the checksummed files or the settings of a unit differ from those of its
+layout run, on any negative slack, when a row that its receiver reads or an
+interface of the block has no timed path, and when the reference clocks of two joined units
 are further apart than the budget allows. With ``STA_STAGE=unit_synth`` or ``mix`` they also fail for every
 unit that is not routed, because those stages are not a sign-off result.
 

@@ -70,7 +70,8 @@ def ideal_schedule(costs):
                        back(release, 2) + COMMIT_CYCLES_PER_HIT * cost.hits)
         start_k = max(commit_k + COMMIT_WALK_CYCLES, back(release, 1))
         release_k = start_k + WALK_SLOT_CYCLES * cost.hits
-        output_k = max(back(output, 1), start_k) + cost.beats
+        # the frame record follows the last cluster, known only at the release
+        output_k = max(max(back(output, 1), start_k) + cost.beats, release_k)
         accept.append(accept_k)
         commit.append(commit_k)
         start.append(start_k)

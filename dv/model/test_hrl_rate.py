@@ -64,6 +64,23 @@ def test_alternating_frames_wait_for_their_context():
     assert (bound.span, bound.limit) == (15 * pair, "context")
 
 
+def test_frame_record_waits_for_the_walk():
+    # one-sample hits, so the beats of the frame are ready long before its walk ends
+    big = FrameCost(1024, 2048, 2048 + 2 * 1024 + 2)
+    schedule = hrl_rate.ideal_schedule([big])
+    assert (schedule.accept, schedule.commit, schedule.start) == ([2048], [2050], [2056])
+    assert schedule.release == [2056 + 5 * 1024]
+    assert schedule.output == schedule.release
+
+    # a window that opens on that frame counts from its release
+    small = FrameCost(1, 2, 6)
+    schedule = hrl_rate.ideal_schedule([big, small, small])
+    assert schedule.release == [7176, 7181, 7189]
+    assert schedule.output == [7176, 7182, 7190]
+    bound = hrl_rate.rate_bound([big, small, small], 0, 2)
+    assert (bound.words, bound.span, bound.limit) == (4, 14, "output")
+
+
 def test_window_outside_frames():
     costs = [FrameCost(1, 5, 9)] * 5
     for first, last in ((3, 5), (-1, 2), (2, 2)):

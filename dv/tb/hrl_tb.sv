@@ -861,6 +861,14 @@ module hrl_tb #(
            in_cycles,
            rate_span
            ));
+    // a rate well above the bound means the ideal schedule misses a limit of the design
+    if (100 * out_cycles < 99 * rate_span)
+      fail($sformatf(
+           "rate: output %0d words in %0d cycles, over 1%% above the bound of %0d cycles",
+           rate_words,
+           out_cycles,
+           rate_span
+           ));
   endfunction
 
   function automatic void count_rate_cycle();
