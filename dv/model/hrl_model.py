@@ -872,9 +872,10 @@ def parse_stimulus(text):
 
 
 def format_frames(frames, build):
-    """Per frame, the input word that takes its first payload segment (-1 for none or in S), the
-    counts and flags that the registers add up, and whether its context is scrubbed. Then one line
-    per cluster record with the epoch beat index of its last beat and its COLLISION bit."""
+    """Per frame, the index within the frame of its first input word stored in the payload (-1
+    for none or in S), the counts and flags that the registers add up, and whether its context is
+    scrubbed. Then one line per cluster record with the epoch beat index of its last beat and its
+    COLLISION bit."""
     record_beats_per_word = 1 if build == BUILD_F else 2
     lines = []
     for number, results in enumerate(frames):

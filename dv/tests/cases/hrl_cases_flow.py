@@ -1,4 +1,4 @@
-"""Frame-flow cases: commit queue, emission rings and payload segments under load."""
+"""Frame-flow cases: commit queue, emission rings and payload ring under load."""
 
 import math
 import random
@@ -17,7 +17,15 @@ RECORD_RING_DEPTH = 4096
 EMIT_FRAMES = 4096
 PAYLOAD_SEGMENTS = 12
 SEGMENT_WORDS = 2048
+PAYLOAD_WORDS = PAYLOAD_SEGMENTS * SEGMENT_WORDS
 NUM_CTX = 2
+
+# From an empty block whose write position is at offset x of the open segment, the payload takes
+# PAYLOAD_WORDS - x words before the input is held. The held check allows the most. The fill bound
+# allows one word less than the least, because a frame that ends on the last word taken can still
+# have a null word held behind it.
+PAYLOAD_TAKEN_MAX = PAYLOAD_WORDS
+PAYLOAD_TAKEN_MIN = PAYLOAD_WORDS - SEGMENT_WORDS
 
 # The testbench watchdog fires after 50,000 cycles without a transfer, so every stall leaves the
 # input blocked for well under that.
@@ -119,10 +127,6 @@ class Cost:
     entries: int
     beats: int
 
-    @property
-    def segments(self):
-        return math.ceil(self.words / SEGMENT_WORDS)
-
 
 def result_of(frame):
     """The model's result at shift 0 under the keep policy, kept with the frame for reuse."""
@@ -138,12 +142,13 @@ def cost_of(frame):
                 beats=len(frame.beats()))
 
 
-def absorbed(costs, build):
-    """Frames that walk, and frames taken in whole, while the output is stalled, at most.
+def absorbed(costs, build, payload_words):
+    """Frames that walk, and frames taken in whole, while the output is stalled.
 
     Frames walk while the rings have room, two more wait in the frame contexts and the rest fit
-    in the commit queue. In F every frame also holds its payload segments. A frame without
-    words is counted with no segment, which can only raise the figure.
+    in the commit queue. In F the words of the frames taken must also fit in payload_words. The
+    words that an aborted frame or a hit cut short by tlast stores are not counted, which can
+    only raise the figure.
     """
     stack = records = walked = 0
     while walked < len(costs):
@@ -161,10 +166,10 @@ def absorbed(costs, build):
         count += 1
     count = min(count, len(costs))
     if build == BUILD_F:
-        segments = 0
+        words = 0
         for position, cost in enumerate(costs):
-            segments += cost.segments
-            if segments > PAYLOAD_SEGMENTS:
+            words += cost.words
+            if words > payload_words:
                 count = min(count, position)
                 break
     return walked, count
@@ -197,12 +202,16 @@ def stalled_round(stim, group, build, measure=True):
     a queue, ring or payload smaller than specified fails the throughput window.
     """
     costs = [cost_of(frame) for frame in group]
-    walked, count = absorbed(costs, build)
+    walked, count = absorbed(costs, build, PAYLOAD_TAKEN_MAX)
     # one more frame may sit half parsed in front of the queue
     if count + 1 >= len(group):
         raise ValueError("the stalled frames fit in the buffers, so the input is never held")
     stim.stall(LONG_STALL)
     if measure:
+        walked, count = absorbed(costs, build, PAYLOAD_TAKEN_MIN)
+        results = [result_of(frame) for frame in group[:count]]
+        if any(result.abort or result.format_error for result in results):
+            raise ValueError("the fill counts no payload words of aborted or cut frames")
         cycles = fill_cycles(costs, walked, count)
         if cycles is None or cycles + FILL_SLACK > LONG_STALL - FILL_MARGIN:
             raise ValueError(f"cannot bound the fill of {count} frames under the stall")
@@ -218,10 +227,10 @@ def straddles(start, size, depth):
 class RingUse:
     stack: int = 0
     records: int = 0
-    segments: int = 0
+    payload: int = 0
     stack_straddles: int = 0
     record_straddles: int = 0
-    segment_straddles: int = 0
+    payload_straddles: int = 0
 
     def add(self, cost):
         if cost.hits:
@@ -229,9 +238,9 @@ class RingUse:
             self.record_straddles += straddles(self.records, cost.hits, RECORD_RING_DEPTH)
             self.stack += 2 * cost.hits
             self.records += cost.hits
-        if cost.segments:
-            self.segment_straddles += straddles(self.segments, cost.segments, PAYLOAD_SEGMENTS)
-            self.segments += cost.segments
+        if cost.words:
+            self.payload_straddles += straddles(self.payload, cost.words, PAYLOAD_WORDS)
+            self.payload += cost.words
 
 
 def quiet_status(stim):
@@ -240,7 +249,19 @@ def quiet_status(stim):
     stim.read(REG_FRAMES_OUT)
 
 
-# ring and segment wrap
+# ring wrap
+
+def filler_frames(rng, words):
+    """Frames of hits of about six words that store exactly words, which must not be 1."""
+    group = []
+    while words:
+        size = min(words, rng.randint(10, 1500))
+        if words - size == 1:
+            size -= 1
+        group.append(frame_of_words(rng, math.ceil(size / 6), size))
+        words -= size
+    return group
+
 
 @case
 def flow_ring_wrap(build):
@@ -249,22 +270,26 @@ def flow_ring_wrap(build):
     stim.traffic(0, 40)
     group = []
 
-    # small frames walk the rings round several times, one segment each
+    # small frames walk the rings round several times, many to a payload segment
     for index in range(2000):
         group.append(short_frame(rng, 5) if index % 2 else
                      frame_of(frames.make_hits(rng, frames.mixed_cells(rng, 7))))
 
-    # full frames of 1 to 4 segments, most starting close enough to the ring end to straddle it
+    # Full frames of 2,048 to 8,192 words, every second one placed close enough to the payload
+    # ring end to straddle it. The words between them are filled with smaller frames, and a gap
+    # of one word cannot be filled, so such a frame starts a word later.
     use = RingUse()
     for frame in group:
         use.add(cost_of(frame))
-    for words in (8192, 2049, 6145, 4096, 2048, 4097, 6144, 8191, 3000, 5000, 7000, 8192):
+    sizes = (8192, 2049, 6145, 4096, 2048, 4097, 6144, 8191, 3000, 5000, 7000, 8192)
+    for index, words in enumerate(sizes):
         frame = frame_of_words(rng, MAX_HITS, words)
-        segments = cost_of(frame).segments
-        start = rng.randint(PAYLOAD_SEGMENTS + 1 - segments, PAYLOAD_SEGMENTS + 1)
-        while use.segments % PAYLOAD_SEGMENTS != start % PAYLOAD_SEGMENTS:
-            group.append(short_frame(rng, rng.choice([5, 7])))
-            use.add(cost_of(group[-1]))
+        if index % 2 == 0:
+            start = rng.randint(PAYLOAD_WORDS + 1 - words, PAYLOAD_WORDS)
+            gap = (start - use.payload) % PAYLOAD_WORDS
+            for filler in filler_frames(rng, gap + 1 if gap == 1 else gap):
+                group.append(filler)
+                use.add(cost_of(filler))
         group.append(frame)
         use.add(cost_of(frame))
     counted = len(group)
@@ -287,8 +312,8 @@ def flow_ring_wrap(build):
     for frame in group[counted:]:
         use.add(cost_of(frame))
     turns = (use.stack // STACK_RING_DEPTH, use.records // RECORD_RING_DEPTH,
-             use.segments // PAYLOAD_SEGMENTS)
-    straddles = (use.stack_straddles, use.record_straddles, use.segment_straddles)
+             use.payload // PAYLOAD_WORDS)
+    straddles = (use.stack_straddles, use.record_straddles, use.payload_straddles)
     if min(turns) < 3 or min(straddles) < 3:
         raise ValueError(f"rings turn {turns} times with {straddles} straddling reservations")
 
@@ -339,7 +364,7 @@ def flow_rings_full(build):
     stim = Stimulus()
     stim.traffic(0, 10)
 
-    # two-word hits: one segment a frame, so the rings fill before the payload
+    # two-word hits, 2,048 words a frame, so the rings fill before the payload
     group = []
     for index in range(8):
         group.append(chain_frame(rng, words=2, far_end=index % 2 == 1))
@@ -347,7 +372,7 @@ def flow_rings_full(build):
     stalled_round(stim, group, build)
     quiet_status(stim)
 
-    # eight-word hits: four segments a frame, so in F the payload fills first
+    # eight-word hits, 8,192 words a frame, so in F the payload fills first
     group = []
     for index in range(7):
         group.append(chain_frame(rng, words=8, far_end=index % 2 == 0))
@@ -528,7 +553,7 @@ def flow_reset_rings_full(build):
     # four frames fill the rings, two the contexts, and two wait in the queue when the reset
     # comes, while the output is still stalled
     group = [short_frame(rng, MAX_HITS) for _ in range(10)]
-    walked, count = absorbed([cost_of(frame) for frame in group], build)
+    walked, count = absorbed([cost_of(frame) for frame in group], build, PAYLOAD_TAKEN_MAX)
     if (walked, count) != (4, 7):
         raise ValueError(f"{walked} frames walk and {count} fit, not 4 and 7")
     stim.stall(RESET_STALL)
