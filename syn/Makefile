@@ -149,8 +149,13 @@ pnr-report:
 	$(foreach run,$(PNR_RUNS),$(call pnr_report_build,$(run))) \
 	HRL_HEADER=1 $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/hrl_pnr_report.tcl \
 	  > $(PNR_ROOT)/summary.txt; \
-	$(foreach run,$(PNR_RUNS),$(call unit_settings,$(run)) > $(PNR_ROOT)/$(run)/settings_now.txt;) \
+	$(foreach run,$(PNR_RUNS),test ! -d $(PNR_ROOT)/$(run) || \
+	  $(call unit_settings,$(run)) > $(PNR_ROOT)/$(run)/settings_now.txt;) \
 	for build in $(PNR_RUNS); do \
+	  if ! test -d $(PNR_ROOT)/$$build; then \
+	    echo "FAIL build $$build: not laid out, see make -C syn pnr-$$build" >> $(PNR_ROOT)/summary.txt; \
+	    status=1; continue; \
+	  fi; \
 	  { (cd $(HRL_ROOT) && sha256sum --quiet -c $(PNR_ROOT)/$$build/inputs.sha256) && \
 	    diff $(PNR_ROOT)/$$build/settings.txt $(PNR_ROOT)/$$build/settings_now.txt; } \
 	    >> $(PNR_ROOT)/summary.txt 2>&1 || \
@@ -164,7 +169,8 @@ pnr-report:
 	  fi; \
 	done; \
 	for build in $(PNR_RUNS); do \
-	  $(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-stages-$$build >> $(PNR_ROOT)/summary.txt || status=1; \
+	  test ! -d $(PNR_ROOT)/$$build || \
+	    $(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-stages-$$build >> $(PNR_ROOT)/summary.txt || status=1; \
 	done; \
 	cat $(PNR_ROOT)/summary.txt; \
 	exit $$status
