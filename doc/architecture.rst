@@ -1001,9 +1001,10 @@ global routing, because the flow repairs nothing after detailed routing, and
 the routed parasitics of the first ctl run took 3.9 ps from an input path
 that global routing had left at zero slack.
 
-A run keeps the checksums of its unit's RTL files and the config's settings as
-its unit resolves them, and the layout report fails a run whose files or
-settings have changed since. A setting that applies to one unit therefore
+A run keeps the checksums of its unit's RTL files, the SDC and the budget
+table, and the config's settings as its unit resolves them, and the layout
+report fails a run whose files or settings have changed since, so a run
+laid out at another period, port load, drive or budget cannot pass. A setting that applies to one unit therefore
 leaves the layouts of the others standing.
 
 Port timing
@@ -1230,16 +1231,16 @@ loop are from the synthesis step of its layout run, timed in the same way.
      - 164.5
    * - F
      - ingest
-     - 7,365
+     - 7,491
      - 24
-     - 805.2
+     - 809.7
      - 78.3
    * - F
      - hitbuf
-     - 5,235
+     - 5,603
      - 32
-     - 1,707.6
-     - 109.9
+     - 1,556.6
+     - 130.1
    * - F
      - emit
      - 20,433
@@ -1303,14 +1304,14 @@ removal only after it is buffered.
    * - ctl_ingest_payload_free, ctl_ingest_payload_segments (F)
      - decode
      - ctl, 747.7
-     - ingest, 400.0
+     - ingest, 362.8
    * - ctl_ingest_fill_grant
      - flop
      - ctl, 207.5
      - ingest, 508.7
    * - ingest_ctl\_*
      - flop
-     - ingest, 199.3
+     - ingest, 203.7
      - ctl, 760.8
    * - ingest_store_cell_en, ingest_store_cell_we
      - decode
@@ -1335,26 +1336,26 @@ removal only after it is buffered.
    * - ingest_hitbuf\_* (F)
      - decode
      - ingest, 914.0
-     - hitbuf, 453.8
+     - hitbuf, 450.8
    * - walk_store_row_sel (F)
      - decode
      - loop, 471.7
-     - hitbuf, 599.2
+     - hitbuf, 598.0
    * - walk_store_row\_* (F)
      - request
      - loop, 471.7
-     - hitbuf, 109.9
+     - hitbuf, 130.1
    * - hitbuf_walk_ptr_rdata (F)
      - ram
-     - hitbuf, 429.8
+     - hitbuf, 428.6
      - loop, 1,138.6
    * - emit_hitbuf_word\_* (F)
      - decode
      - emit, 391.7
-     - hitbuf, 524.2
+     - hitbuf, 457.7
    * - hitbuf_emit_word_rdata (F)
      - ram
-     - hitbuf, 427.7
+     - hitbuf, 417.7
      - emit, 1,042.0
    * - ctl_pend_gate_en
      - decode

@@ -424,9 +424,10 @@ reset and a TBIN_SHIFT write in mid-frame.
      - medium
      - A unit's result would still count after a later change to its RTL or
        to a budget row that it shares with another unit.
-     - Each run keeps the checksums of its unit's RTL files and config, and
-       the layout report compares every port delay of the run with what the
-       SDC and the table give now. Either difference fails the report.
+     - Each run keeps the checksums of its unit's RTL files, the SDC, the
+       budget table and its config settings, and the layout report compares
+       every port delay of the run with what the SDC and the table give now.
+       Either difference fails the report.
      - make pnr-report
    * - R6-10
      - medium
