@@ -1475,8 +1475,11 @@ payload macros and a column of the eight small macros need at least
 133,600 um2 (63.5% utilization, aspect ratio 1.96). With side halos of 3 um,
 twelve columns of two payload macros above a row of the small macros fit in
 122,400 um2, less than the loop's core, and the 6 um channels keep 2 um of
-rows beside the platform's 2 um row halo. None of these hitbuf floorplans
-has been run, so hitbuf keeps the utilization of the config. The halos of
+rows beside the platform's 2 um row halo. Neither of these has been run.
+With the utilization and halos of the config, the floorplan of hitbuf
+places all 32 macros on a core of 169,627 um2 and a die of 414 um square,
+against the loop's 359 um, so its routing is not expected to fit the
+machine's memory. The halos of
 ingest take more than its own core at 50% in F and most of it in S, so
 ingest is laid out at 25%.
 

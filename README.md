@@ -45,16 +45,18 @@ because its layouts do not yet meet the sign-off rules (see known issues).
   four cycles. Frame records with sequence number,
   counts and flags.
 - Input held back only by the output, the walk and the two frame contexts,
-  for any sequence of frame sizes. A commit queue of 2,048 entries holds a
-  whole frame while its context is still walked, the ID stack and record
-  rings are shared by consecutive frames, and the F payload is a ring of 12
-  segments of 2,048 words.
+  for any sequence of frame sizes while the frames accepted and not yet sent
+  fit the commit queue and the 4,096 frames of the emission rings. A commit
+  queue of 2,048 entries holds a whole frame while its context is still
+  walked, the ID stack and record rings are shared by consecutive frames, and
+  the F payload is a ring of 12 segments of 2,048 words that consecutive
+  frames share, in banks that serve a write and a read in the same cycle.
 - Every RAM is built from the fakeram7 shape that fits it best, and every
   macro row sits behind a clock gate whose enable comes from flops. Each
-  cell bank, table row, payload segment and ring RAM is clocked only in the
+  cell bank, table row, payload bank and ring RAM is clocked only in the
   cycles of its own accesses, with flops loaded a cycle ahead for the walk's
-  bank reads, so an idle context, a free payload segment or an unused ring
-  part sees no clock edge.
+  bank reads, so an idle context, a payload bank without an access or an
+  unused ring part sees no clock edge.
 - APB4 registers: identification, control, status, counters and drain
   measurement. The C header is `sw/hrl_tce_regs.h`.
 
@@ -120,69 +122,75 @@ was run on.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| top-level cases against the model, both builds | 319 passed, 0 failed: every case of both builds (77 each) with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches | all pass | `make test` |
+| top-level cases against the model, both builds | 359 passed, 0 failed: every case of both builds (87 each) with its label check, the runs of smoke, random_mix, double_abort and reset_fill from all-zero and all-one state compared cycle for cycle with the random run, the model self-tests and the walk and emit unit benches | all pass | `make test` |
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
-| sustained input, every rate case below, both builds | 100.0% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| STATUS bits and counters under traffic | 358,675 STATUS reads and 466,261 counter and drain register reads in 154 runs, each checked at its access phase against the port-event rules of the specification, no mismatch. ctl_drain_clear: every DRAIN_MAX write that meets a drain end keeps the drain, 164 writes in each build | no mismatch | `make test` |
-| enabled-flop fraction at 10% input load | 5.01% (F), 4.25% (S) | at most 15% | `make test` (power_low) |
-| enabled-flop fraction at full load | 11.68% (F), 10.11% (S) | for comparison | `make test` (power_full) |
+| sustained input, every rate case below, both builds | 99.8% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
+| STATUS bits and counters under traffic | 473,388 STATUS reads and 638,726 counter and drain register reads in 174 runs, each checked at its access phase against the port-event rules of the specification, no mismatch. ctl_drain_clear: every DRAIN_MAX write that meets a drain end keeps the drain, 164 writes in each build | no mismatch | `make test` |
+| enabled-flop fraction at 10% input load | 4.98% (F), 4.25% (S) | at most 15% | `make test` (power_low) |
+| enabled-flop fraction at full load | 12.34% (F), 10.11% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
 | macro clock enables per cycle | 0.87 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
-| line and branch coverage, both builds | 99.4% of 348 line points, 99.6% of 568 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
+| line and branch coverage, both builds | 99.4% of 355 line points, 99.7% of 578 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived. M35 left the table when the collision select of commit removed its line, and M42 was drawn in its place | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| CI run, clean clone, empty HOME | on fe2eed5, whose code is this revision's (later commits change README and doc/ only): passed in 2,295 s on this 8-core machine, with `make synth` and a gate-level run beside it for about 20 minutes. make test 319 passed, coverage 99.4% of lines and 99.6% of branches, formal all PASS unbounded, 30 of 30 mutants killed. A run beside the loop's detailed routing before it lost the walk cover's solver when memory ran out | under 30 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | on 8ff3ca5, whose code is this revision's (later commits change README and doc/ only): passed in 1,664 s on this 8-core machine, with gate-level runs and a floorplan beside it. make test 359 passed, coverage 99.4% of lines and 99.7% of branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal passed on this revision in 21.4 minutes on the loaded machine, the response task the longest. After one of its rules was corrected, the response task alone passed again in 15.4 minutes of process time. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
-| synthesis, F, full size | 68,662 cells, 8,939 flops, 104 macros, 213,157 um2, worst setup slack +403.4 ps (an APB read), +705.7 ps register to register (the commit queue's read index to a queue macro address), worst clock-gate enable +1,041.1 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
+| synthesis, F, full size | 69,383 cells, 9,048 flops, 104 macros, 213,265 um2, worst setup slack +409.0 ps (an APB read), +813.2 ps register to register (the commit queue's write index to a queue macro address), worst clock-gate enable +1,049.1 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S, full size | 58,851 cells, 7,230 flops, 60 macros, 112,417 um2, worst setup slack +411.2 ps, +846.6 ps register to register, worst clock-gate enable +1,088.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 109.9 ps (F hitbuf, the walk's pointer-table request); register to register at least +805.2 ps. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
-| power, F, slow corner, 480 MHz | on 204c6bb: 17.7 mW at 10% load and 27.4 mW at full load, of which the macros take 81.0% and 82.5% (13.4 mW of macro leakage). On 451af40, before this revision's RTL changes, 17.7 and 27.5 mW, and on the revision before it, with the RAMs clocked through the walk and while held, 23.5 and 69.2 mW | printed | `make power` |
-| power, S, slow corner, 480 MHz | on 204c6bb: 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.0% and 75.1% (7.7 mW of macro leakage). On 451af40 also 10.6 and 14.6 mW, and on the revision before it 13.3 and 46.3 mW | printed | `make power` |
-| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision afa3285, whose loop RTL and settings are this revision's: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps, after global routing +7.38 ps (a bank read to the store_cell_rdata port budget). The first iteration of detailed routing took 1:11:15 with 12,934 violations at a peak of 21.3 GB, and the run was stopped in the second. The run before, on ae5cf61, stopped at the same point (+3.31 ps after global routing, 1:04:15, 12,577 violations, 21.6 GB) | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
-| layout, ctl of F at full size (registers, sequencing, reset synchronizer) | routed on revision 143df88, whose ctl RTL and settings are this revision's. 3,477 cells after synthesis, 4,312 routed, 581.4 um2, no macro. 0 router violations. WC setup +83.4 ps, hold +53.6 ps, recovery +1,485.3 ps, removal +119.4 ps. BC setup +206.4 ps, hold +13.6 ps, recovery +1,795.4 ps, removal +52.1 ps. Flow 2,042 s, detailed routing 13:15 at a peak of 2.6 GB | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_ctl`, `make -C syn pnr-report` |
-| layout, ctl of S at full size | routed on revision 143df88 as F. 3,577 cells after synthesis, 4,384 routed, 592.1 um2. 0 router violations. WC setup +56.9 ps, hold +53.4 ps, recovery +1,341.9 ps, removal +114.4 ps. BC setup +177.1 ps, hold +15.2 ps, recovery +1,753.0 ps, removal +55.7 ps. Flow 1,383 s, detailed routing 15:22 at 2.4 GB | as for ctl of F | `make -C syn pnr-S_ctl` |
-| layout, ingest of F at full size | not routed. At 50% utilization macro placement found no room for the standard cells beside the halos of the 24 commit-queue macros (MPL-0065). At 25% (revision 143df88) detailed routing went from 1,977 to 3 violations in four iterations over 66 minutes at a peak of 10.2 GB, and was then killed by the kernel when the loop's routing ran beside it and the machine ran out of memory | as for ctl of F | `make -C syn pnr-F_ingest` |
+| synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 130.1 ps (F hitbuf, the walk's pointer-table request); register to register at least +809.7 ps. The units of F ingest and hitbuf and of S ingest were synthesized on this revision, the others on earlier revisions with the same unit RTL, package aside. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
+| power, F, slow corner, 480 MHz | 17.8 mW at 10% load and 27.8 mW at full load, of which the macros take 80.7% and 81.5% (13.4 mW of macro leakage). On 204c6bb, before the shared payload, 17.7 and 27.4 mW, and on an earlier revision with the RAMs clocked through the walk and while held, 23.5 and 69.2 mW | printed | `make power` |
+| power, S, slow corner, 480 MHz | 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.1% and 75.0% (7.7 mW of macro leakage). On an earlier revision with the RAMs clocked through the walk and while held, 13.3 and 46.3 mW | printed | `make power` |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision afa3285, whose loop RTL is this revision's but for the payload constants of the package, which the loop does not read, and before the SDC and budget table joined the checksums of a run: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps, after global routing +7.38 ps (a bank read to the store_cell_rdata port budget). The first iteration of detailed routing took 1:11:15 with 12,934 violations at a peak of 21.3 GB, and the run was stopped in the second. The run before, on ae5cf61, stopped at the same point (+3.31 ps after global routing, 1:04:15, 12,577 violations, 21.6 GB) | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
+| layout, ctl of F at full size (registers, sequencing, reset synchronizer) | routed on revision 8af5606, whose ctl RTL, package, SDC, budget table and settings are this revision's (the report's checksums pass). 3,477 cells after synthesis, 4,312 routed, 581.4 um2, no macro. 0 router violations. At 2,083 ps, WC setup +83.4 ps, hold +53.6 ps, recovery +1,485.3 ps, removal +119.4 ps, BC setup +206.4 ps, hold +13.6 ps, recovery +1,795.4 ps, removal +52.1 ps. Flow 1,350 s, detailed routing 13:08 at a peak of 2.3 GB | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_ctl`, `make -C syn pnr-report` |
+| layout, ctl of S at full size | routed on revision 8af5606 as F. 3,577 cells after synthesis, 4,384 routed, 592.1 um2. 0 router violations. At 2,083 ps, WC setup +56.9 ps, hold +53.4 ps, recovery +1,341.9 ps, removal +114.4 ps, BC setup +177.1 ps, hold +15.2 ps, recovery +1,753.0 ps, removal +55.7 ps. Flow 1,067 s, detailed routing 9:36 at 2.2 GB | as for ctl of F | `make -C syn pnr-S_ctl` |
+| layout, ingest of F at full size, 25% utilization | routed on revision 2db22a6, whose ingest RTL, package, SDC, budget table and settings are this revision's. 7,491 cells after synthesis, 8,635 routed, 24 macros, 9,879.4 um2. 0 router violations. At 2,083 ps, WC setup -53.8 ps, hold +53.3 ps, recovery +1,191.5 ps, removal +86.8 ps, BC setup +107.3 ps, hold +8.2 ps, recovery +1,468.9 ps, removal +25.6 ps. The failing path is the collision check that passes through ingest, store_cell_rdata to ingest_store_row_wdata (see known issues). Flow 3,506 s, detailed routing 41:31 at a peak of 11.4 GB | as for ctl of F | `make -C syn pnr-F_ingest` |
 | layout, emit and hitbuf of F, loop, ingest and emit of S | not run | as for ctl of F | `make pnr` |
-| timing of the assembled block, hrl_top over the unit netlists | F: only ctl is routed on a matching revision (143df88), its reference flop at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC). After clock tree synthesis, with estimated parasitics, the reference flops of ingest and the loop arrive at 347.5 to 362.7 and 751.2 to 788.9 ps (WC), 208.7 to 218.9 and 533.7 to 562.7 ps (BC), so the skew between ctl, ingest and the loop is 223 to 649 ps at WC and 141 to 485 ps at BC. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
-| gate-level test from X, full-size netlists of `make synth` | On this revision's netlists of `make synth`, smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S). On revision 204c6bb, whose RTL differs from this revision only by a rewrite of the cluster record assembly of emit that keeps its function, smoke, record_mix and flow_ring_wrap_short PASS in both builds (61, 725 and 16,910 output beats in F, 28, 152 and 16,620 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short ran after the other two, in a run of its own. It takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), 36 and 33 minutes of Icarus with other jobs running, so make gls takes over an hour. Five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
-| gate-level test from X, hrl_top over the synthesized netlists of its units | On revision 204c6bb as the row above, F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it now holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
-| gate-level test from X, hrl_top with routed units and the RTL of the others | The routed ctl of each build with the other units from RTL: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as above. In F with layout run F_ctl of 204c6bb and again with F_ctl laid out on 143df88 with hold repaired to a 20 ps margin, in S with S_ctl of 143df88 (flow_ring_wrap_short 6 minutes). The ctl RTL of both revisions is that of this revision. The loop of F was still routing and no other unit was routed in time, so no run with the routed loop, with the loop and ctl together, with another routed unit or with every unit routed (`make gls GLS_STAGE=final`) has been made. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl` |
+| timing of the assembled block, hrl_top over the unit netlists | F with the routed ctl and ingest and the other units synthesized (STA_STAGE=mix): the reference flops of ctl arrive at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC), those of ingest at 277.9 to 289.5 ps and 159.1 to 166.1 ps, so the skew between the two is 164.2 ps at WC and 99.0 ps at BC, and five rows between them and the s_axis port miss hold by up to 113.4 ps. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
+| gate-level test from X, full-size netlists of `make synth` | smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short, which takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), was last run on these netlists on revision 204c6bb, before the shared payload, and passed in both builds (16,910 and 16,620 beats). It takes 36 and 33 minutes of Icarus, so make gls takes over an hour. On an earlier revision five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
+| gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke and record_mix PASS with the same beats and cycles as on the full netlists. On revision 204c6bb, before the shared payload, flow_ring_wrap_short also passed in both builds (33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
+| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed ctl (8af5606) and the routed ingest (2db22a6): smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 12 minutes beside other jobs). F and S with the routed ctl alone: the same three PASS (4 to 5 minutes each for flow_ring_wrap_short). The ctl and ingest RTL of those revisions is this revision's. No run with a routed loop, hitbuf or emit, or with every unit routed (`make gls GLS_STAGE=final`), has been made, because those units are not routed. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"` |
 
 Sustained input with the output always ready and the input always valid, in
-words per cycle, measured at the output over frames 10 to 209 as the
-specification defines it, against the bound of the ideal schedule
-(`make test`, cases rate_*). The limit column names the term of the schedule
-that sets the bound.
+words per cycle, measured at the output as the specification defines it,
+over frames 10 to 209 or, for the last three rows, over the last three of the
+four groups, against the bound of the ideal schedule (`make test`, cases
+rate_*). The limit column names the term of the schedule that sets the
+bound.
 
 | case | F measured | F bound | F limit | S measured | S bound | S limit |
 |---|---|---|---|---|---|---|
 | 15 samples, n = 1 | 0.5556 | 0.5556 | output | 0.6250 | 0.6250 | output |
 | 15 samples, n = 2 | 0.6693 | 0.6693 | output | 1.0030 | 1.0000 | input |
 | 15 samples, n = 3 | 0.7353 | 0.7353 | output | 1.0003 | 1.0000 | input |
-| 15 samples, n = 4 | 0.7831 | 0.7831 | output | 1.0000 | 0.9990 | output |
-| 15 samples, n = 8 | 0.8634 | 0.8634 | output | 1.0000 | 0.9990 | output |
+| 15 samples, n = 4 | 0.7831 | 0.7831 | output | 1.0000 | 1.0000 | input |
+| 15 samples, n = 8 | 0.8634 | 0.8634 | output | 1.0000 | 1.0000 | input |
 | 15 samples, n = 16 | 0.8977 | 0.8977 | output | 1.0000 | 1.0000 | input |
 | 15 samples, n = 64 | 0.9388 | 0.9388 | output | 1.0000 | 1.0000 | input |
 | 15 samples, n = 1,024 | 0.9381 | 0.9381 | output | 1.0000 | 1.0000 | input |
-| random sizes 1 to 1,024 | 0.9416 | 0.9416 | output | 0.9470 | 0.9462 | output |
+| random sizes 1 to 1,024 | 0.9416 | 0.9416 | output | 0.9470 | 0.9471 | context |
 | alternating 1,024 and 1 | 0.7144 | 0.7144 | output | 0.7144 | 0.7144 | context |
-| rising then falling ramp | 0.9408 | 0.9409 | output | 0.9914 | 0.9906 | output |
+| rising then falling ramp | 0.9408 | 0.9409 | output | 0.9914 | 0.9914 | output |
 | 1 sample, n = 1 | 0.3077 | 0.3077 | context | 0.2500 | 0.2500 | output |
 | 1 sample, n = 64 | 0.4000 | 0.4000 | walk | 0.4000 | 0.4000 | walk |
+| 1,024 hits of 15 samples, then 16 frames of one hit, 4 times | 0.7157 | 0.7153 | context | 0.7153 | 0.7153 | context |
+| 1,024 hits of 28 samples, then 200 frames of one 1-sample hit, 4 times | 0.7734 | 0.7750 | output | 1.0000 | 1.0000 | input |
+| 1,024 hits of 1 sample, then 100 frames of one 1-sample hit, 4 times | 0.2876 | 0.2876 | context | 0.2876 | 0.2876 | context |
 
 A measured figure can exceed its bound by a few parts in a thousand, because
 the window starts and ends on output beats while the ideal schedule counts
-whole frames. Before the commit queue, the rings and the payload segments,
+whole frames. The testbench fails a case below 98% of its bound or more than
+1% above it. Before the commit queue, the rings and the payload segments,
 the same cases measured 38% to 92% of their bounds for n of 1 to 4, random
-and alternating sizes.
+and alternating sizes, and before consecutive frames shared the payload
+segments the two cases of long and short frames measured 60% and 57% in F.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
 enables and clock gates themselves, over every register bit that the RTL
-declares: 9,083 in F and 7,606 in S. Synthesis at full size (`make synth`)
-keeps 8,939 and 7,230 flops of them. The
+declares: 9,192 in F and 7,606 in S. Synthesis at full size (`make synth`)
+keeps 9,048 and 7,230 flops of them. The
 others are constant or unused in their build, for example the committed field
 of the parse summaries or, in S, the payload pointers of the parse pipeline.
 Synthesis slack is taken after synthesis with ideal clocks and without the
@@ -191,7 +199,7 @@ buffered.
 
 Every macro row sits behind its own clock gate, whose enable comes from flops
 (`make -C syn gate-audit`). Each cell bank, hit table row, pointer table
-row, payload segment and ring or queue RAM is clocked only in a cycle in
+row, payload bank and ring or queue RAM is clocked only in a cycle in
 which it is accessed. The walk's bank gates are flops loaded one cycle ahead
 of each access of the slot, and its table row select is decoded from the
 slot phase and its registered choices, so no enable depends on the bank read
@@ -220,9 +228,10 @@ before the port, a 50 ps allowance for the wire and the skew between the
 units, and the rest to the receiver. For hold, a unit takes its inputs as
 changing 25 ps before its own reference edge. The block's own ports keep 30%
 of the period outside the block with a minimum delay of 0. A run keeps the
-checksums of its unit's RTL files and config, and the layout report fails a
-run whose inputs or port delays have changed since
-(doc/architecture.rst, Layout partitions). The fakeram Liberty has no
+checksums of its unit's RTL files, the SDC and the budget table, and its
+config settings, and the layout report fails a run whose inputs or port
+delays have changed since (doc/architecture.rst, Layout partitions). Every
+timing result prints the clock period it was timed at. The fakeram Liberty has no
 corners, so memory paths use the same figures at WC and BC.
 
 The layout report counts standard cells after synthesis (synth) and in the
@@ -233,55 +242,73 @@ must stay below 40,000.
 
 ## Known issues
 
-- Only the ctl units of both builds have a routed layout, so this revision
-  is a release candidate. The loop of F was laid out twice with this
-  revision's loop RTL and stopped both times in the second iteration of
-  detailed routing, with positive slack at both corners after global
-  routing (best WC setup +7.38 ps). Its first routing iteration took 1:11:15
-  at a peak of 21.3 GB, twice the 31 minutes that the same iteration took on
-  an earlier revision with nothing else on the machine, so the loop needs a
-  session with the machine to itself. The ingest of F found no macro
-  placement at 50% utilization (MPL-0065) and is laid out at 25%. Its
-  detailed routing reached 3 violations after four iterations and was then
-  killed by the kernel, because the loop's routing ran beside it and the
-  machine ran out of memory. Emit and hitbuf of F and loop, ingest and emit
-  of S have not been laid out. The hitbuf of F has a larger die than the
-  loop at any utilization with the present halos (doc/architecture.rst,
-  Unit floorplans). The layout report does not check slew. The earlier
-  attempts at 128 hits a frame, whose size is now gone, are recorded in the
-  history of this file.
+- Only the ctl units of both builds and the ingest of F have a routed
+  layout on this revision's inputs, and the ingest of F misses WC setup by
+  53.8 ps, so this revision is a release candidate. That is the third
+  layout of the ingest of F and the first to finish routing: at 50%
+  utilization macro placement found no room beside the halos of its 24
+  commit-queue macros (MPL-0065), and at 25% the second run was killed by
+  the kernel in detailed routing. The failing path is the collision check
+  that leaves the loop as store_cell_rdata, passes through a 16-way select
+  in ingest and returns as ingest_store_row_wdata within one cycle. It
+  already had the least margin of any port path after synthesis (78.3 ps),
+  and the input and output buffers and wires of the layout take more than
+  that. The fix is in the RTL: move the collision select into the loop, so
+  that the round trip leaves the budget table. That changes the loop's RTL
+  and one budget row, so it waits for the next layout of the loop. The loop
+  of F was laid out twice on an earlier revision and stopped both times in
+  the second iteration of detailed routing at a peak of 21.3 GB, with
+  positive slack after global routing (best WC setup +7.38 ps), so it needs
+  a session with the machine to itself. Emit and hitbuf of F and loop,
+  ingest and emit of S have not been laid out. The floorplan of the hitbuf
+  of F places its 32 macros at 50% utilization on this revision, on a die
+  of 414 um square against the loop's 359 um, whose routing took 21 GB, so
+  it needs smaller halos or a denser placement before it can be routed on
+  this machine (doc/architecture.rst, Unit floorplans). The layout report does not check
+  slew. The earlier attempts at 128 hits a frame, whose size is now gone,
+  are recorded in the history of this file.
 - The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
   from the logic each driver has before the port, not from a timed layout of
   the neighbors. With ideal clocks every row is met, but the commit
-  collision check leaves ingest 78.3 ps (3.8%), because it leaves the loop
-  and comes back in one cycle, the walk's pointer-table request leaves
-  hitbuf 109.9 ps (5.3%), and every flop row has at most about 10% at its
-  driver. Moving the collision select into the loop would remove the round
-  trip, but it changes the loop's RTL, whose layout run is this revision's.
+  collision check leaves ingest 78.3 ps (3.8%), the walk's pointer-table
+  request leaves hitbuf 130.1 ps (6.2%), and every flop row has at most
+  about 10% at its driver. The ingest layout above shows that the first of
+  these does not survive layout.
 - The assembled block is timed by `make -C syn sta-top-F` and `sta-top-S`,
-  but only the ctl of F is routed on a matching revision, so the block has no
-  sign-off timing. The clock trees of the units break the budget's
-  assumption that their reference clocks arrive within 25 ps. After clock
-  tree synthesis the reference flops of ctl, ingest and the loop arrive at
-  about 145, 355 and 770 ps at WC (81, 214 and 548 ps at BC), so every row
-  between two of them loses 223 to 649 ps at WC and 141 to 485 ps at BC
-  from its hold or its setup, and s_axis moves by about 210 ps against APB
-  (doc/architecture.rst, Port timing). A parent clock tree that delays each unit's clock to a common
-  insertion delay keeps the budget table and the unit layouts, but with the
-  trees as they are it cannot balance the loop at both corners, so the
-  loop's insertion delay must come down as well. The nets of hrl_top are
-  ideal in that run, because the block has no floorplan, so the wire
-  allowance and the 2 fF port load are still not checked
+  but only ctl and the ingest of F are routed, so the block has no sign-off
+  timing. The clock trees of the units break the budget's assumption that
+  their reference clocks arrive within 25 ps. The reference flops of the
+  routed ingest of F arrive 164.2 ps after those of ctl at WC and 99.0 ps
+  at BC, and on an earlier revision the loop's arrived about 770 ps (WC)
+  and 548 ps (BC) after the clock root after clock tree synthesis, so
+  every row between two units loses the difference from its hold or its
+  setup, and s_axis moves against APB by the same amount
+  (doc/architecture.rst, Port timing). A parent clock tree that delays each
+  unit's clock to a common insertion delay keeps the budget table and the
+  unit layouts, but with the trees as they are it cannot balance the loop
+  at both corners, so the loop's insertion delay must come down as well.
+  The rst_sync_n row of that run fails by up to 8.2 ns because the
+  synchronizer then drives the unbuffered reset pins of every synthesized
+  unit. The nets of hrl_top are ideal, because the block has no floorplan,
+  so the wire allowance and the 2 fF port load are still not checked
   (doc/design_review.rst, R6-2, R6-3 and R6-10).
+- The payload of F reuses the sent words of its oldest segment only when
+  the frame that fills that segment has been sent, so the input can be held
+  back with up to 2,047 of its 24,576 words unused (doc/design_review.rst,
+  R7-3). No rate case is affected.
+- The term of the ideal schedule that holds a frame's last beat until the
+  end of its walk never moves the bound inside the windows of the rate
+  cases, so only the unit test of the schedule checks it.
 - Most of the power at 10% load is the leakage of the fakeram Liberty
-  models (13.4 mW of 17.7 mW in F), which the clock gates cannot reduce. The
+  models (13.4 mW of 17.8 mW in F), which the clock gates cannot reduce. The
   larger number of smaller macros chosen to fit the arrays raised it from
   8.5 mW.
-- The gate enables of the context RAMs and payload segments are deeper than
+- The gate enables of the context RAMs and payload banks are deeper than
   before: a 3-bit row decode after the walk's address multiplexer for the
   hit and pointer tables, and the beat issue and segment adder of emit for
-  the payload. With ideal clocks after `make synth` the worst enable has
-  +1,041.1 ps (F) and +1,088.9 ps (S), which leaves room for a gate clock
+  the payload, with the lane compare of hitbuf's held word after it. With
+  ideal clocks after `make synth` the worst enable has
+  +1,049.1 ps (F) and +1,088.9 ps (S), which leaves room for a gate clock
   that arrives earlier than the macro clock. The loop run timed the loop's
   gates with its clock tree through global routing, with no negative slack.
   The gates of the other units have not been timed with a clock tree. At the formal size every RAM is
@@ -344,7 +371,9 @@ must stay below 40,000.
   sweep) ran before the port checks and the spec cases were merged. On this
   revision the stress cases ran at SEED 0 only, and none of them has run
   under `make coverage` or `make mutants`, so the coverage and mutant
-  figures do not include them.
+  figures do not include them. The seven payload cases and the three rate
+  cases of long and short frames are newer than the seed sweep and ran at
+  SEED 0, the payload cases of F also at two more testbench seeds.
 - After a DRAIN_MAX write under traffic the model cannot tell which walks
   end before the write, so a later DRAIN_MAX read of the stimulus expects
   only the bits on which every outcome agrees. The exact value is checked by
@@ -353,10 +382,10 @@ must stay below 40,000.
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
   caught by the testbench.
-- Of the routed netlists only those of the ctl units of F and S have been
-  simulated (`make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl`), with the
-  other units from RTL. No other unit was routed in time, so the routed loop
-  of F, the loop and ctl together, the other units and the block with every
+- Of the routed netlists only those of the ctl units of F and S and the
+  ingest of F have been simulated (`make gls GLS_STAGE=final
+  GLS_NETLIST_UNITS="ctl ingest"`), with the other units from RTL. No other
+  unit is routed, so the loop, hitbuf and emit and the block with every
   unit routed have not been run. The RTL units
   of such a run are elaborated by Yosys and written out as Verilog, because
   Icarus cannot compile the RTL, so an unknown select there gives an unknown
@@ -369,11 +398,8 @@ must stay below 40,000.
   netlist port. In flow_ring_wrap_short no cluster's ID stack entries
   straddle the end of the ring (stack_wrap_cover of the order checker is not
   reached in it), so at gate level that corner is not covered.
-- The CI run of this revision took 2,295 s, over the 30 minutes that CI
-  aims at. `make synth` and a gate-level run shared the machine with it for
-  about 20 minutes, and the stress and spec cases and the response proof
-  (about 17 minutes in the formal lane) joined it in this revision. No
-  unloaded run was measured.
+- The CI run of this revision took 1,664 s, within the 30 minutes that CI
+  aims at but with little to spare, and no unloaded run was measured.
 - A review of the RTL before release left these in units that were being
   laid out, because a change voids their layouts: the local parameters of
   ingest are in mixed case (HasPayload, QueueCountW) where the other units
