@@ -1491,18 +1491,26 @@ and config settings are those of this revision, with every check of the
 layout report met at both corners (README, Measured results). Their
 detailed routing needs 2.6 GB and about a quarter of an hour.
 
-The loop of F was laid out twice with this revision's loop RTL, on ae5cf61
-and on afa3285 (the hold margin), both times at a core of 127,676 um2. After
-global routing the worst setup slack at WC was +3.31 ps and +7.38 ps, on the
-path from a cell bank read to the store_cell_rdata port budget. The first
-iteration of detailed routing took 1:04:15 and 1:11:15 with 12,577 and 12,934
-violations and a peak of 21.6 and 21.3 GB, against 31 minutes on an earlier
-loop run with nothing else on the machine. Both runs were stopped in the
-second iteration, so that the rest of the session's work could run. The
-loop's layout therefore needs a session with the machine to itself.
+The loop of F was laid out twice, on ae5cf61 and on afa3285 (the hold
+margin), both times at a core of 127,676 um2, with the loop RTL of this
+revision but for the payload constants of the package, which the loop does
+not read. After global routing the worst setup slack at WC was +3.31 ps and
++7.38 ps, on the path from a cell bank read to the store_cell_rdata port
+budget. The first iteration of detailed routing took 1:04:15 and 1:11:15
+with 12,577 and 12,934 violations and a peak of 21.6 and 21.3 GB, against 31
+minutes on an earlier loop run with nothing else on the machine. Both runs
+were stopped in the second iteration so that other work could use the
+machine. The loop's layout therefore needs the machine to itself.
 
-The ingest of F failed macro placement at 50% (MPL-0065) and was laid out
-at 25%. Its detailed routing went from 1,977 to 3 violations in four
-iterations over 66 minutes, at a peak of 10.2 GB, and was killed by the
-kernel when the loop's routing ran beside it and the machine ran out of
-memory. Every other unit of both builds is still to be laid out.
+The ingest of F failed macro placement at 50% (MPL-0065) and is laid out at
+25%. Its first run at 25% was killed by the kernel in detailed routing when
+the loop's routing ran beside it. On revision 2db22a6 it routed with no
+violation in 41 minutes at a peak of 11.4 GB, met hold at both corners and
+BC setup, and missed WC setup by 53.8 ps on the collision check that passes
+through it (store_cell_rdata to ingest_store_row_wdata). The input and
+output buffers that the flow puts on its ports and the wire between them
+take more than the 78.3 ps that synthesis left on that path. Moving the
+collision select into the loop removes the path from ingest, at the cost of
+a change to the loop and one row of the budget table. The ctl units of both
+builds route and meet every check. Every other unit of both builds is still
+to be laid out.

@@ -259,7 +259,7 @@ must stay below 40,000.
   of F was laid out twice on an earlier revision and stopped both times in
   the second iteration of detailed routing at a peak of 21.3 GB, with
   positive slack after global routing (best WC setup +7.38 ps), so it needs
-  a session with the machine to itself. Emit and hitbuf of F and loop,
+  a run with the machine to itself. Emit and hitbuf of F and loop,
   ingest and emit of S have not been laid out. The floorplan of the hitbuf
   of F places its 32 macros at 50% utilization on this revision, on a die
   of 414 um square against the loop's 359 um, whose routing took 21 GB, so
