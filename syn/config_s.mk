@@ -44,6 +44,9 @@ export CORE_UTILIZATION = 50
 # the halos of the commit queue's many small macros need more than half of a core at 50%
 ifeq ($(HRL_UNIT),ingest)
 export CORE_UTILIZATION = 25
+# The collision check passes straight through ingest, from store_cell_rdata to
+# ingest_store_row_wdata, and buffers on both of its ports take more than its margin.
+export DONT_BUFFER_PORTS = 1
 endif
 export PLACE_DENSITY = 0.55
 # wide channels keep rows between the macros, where clock buffers are placed
