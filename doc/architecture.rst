@@ -1505,11 +1505,13 @@ machine. The loop's layout therefore needs the machine to itself.
 The ingest of F failed macro placement at 50% (MPL-0065) and is laid out at
 25%. Its first run at 25% was killed by the kernel in detailed routing when
 the loop's routing ran beside it. On revision 2db22a6 it routed with no
-violation in 41 minutes at a peak of 11.4 GB, met hold at both corners and
-BC setup, and missed WC setup by 53.8 ps on the collision check that passes
-through it (store_cell_rdata to ingest_store_row_wdata). The input and
-output buffers that the flow puts on its ports and the wire between them
-take more than the 78.3 ps that synthesis left on that path. Moving the
+violation, met hold at both corners and BC setup, and missed WC setup by
+53.8 ps on the collision check that passes through it (store_cell_rdata to
+ingest_store_row_wdata), because the input and output buffers that the flow
+puts on its ports took more than the 78.3 ps that synthesis left on that
+path. Its ports are therefore left unbuffered (DONT_BUFFER_PORTS), and on
+7c889f2 the same path misses by 15.8 ps, the wire and sizing of the layout
+taking the rest. Moving the
 collision select into the loop removes the path from ingest, at the cost of
 a change to the loop and one row of the budget table. The ctl units of both
 builds route and meet every check. Every other unit of both builds is still

@@ -134,7 +134,7 @@ was run on.
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 355 line points, 99.7% of 578 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived. M35 left the table when the collision select of commit removed its line, and M42 was drawn in its place | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| CI run, clean clone, empty HOME | on 8ff3ca5, whose code is this revision's (later commits change README and doc/ only): passed in 1,664 s on this 8-core machine, with gate-level runs and a floorplan beside it. make test 359 passed, coverage 99.4% of lines and 99.7% of branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | on 8ff3ca5, whose code is this revision's (later commits change README, doc/ and the layout settings of ingest only): passed in 1,664 s on this 8-core machine, with gate-level runs and a floorplan beside it. make test 359 passed, coverage 99.4% of lines and 99.7% of branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal passed on this revision in 21.4 minutes on the loaded machine, the response task the longest. After one of its rules was corrected, the response task alone passed again in 15.4 minutes of process time. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
@@ -146,12 +146,12 @@ was run on.
 | layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision afa3285, whose loop RTL is this revision's but for the payload constants of the package, which the loop does not read, and before the SDC and budget table joined the checksums of a run: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps, after global routing +7.38 ps (a bank read to the store_cell_rdata port budget). The first iteration of detailed routing took 1:11:15 with 12,934 violations at a peak of 21.3 GB, and the run was stopped in the second. The run before, on ae5cf61, stopped at the same point (+3.31 ps after global routing, 1:04:15, 12,577 violations, 21.6 GB) | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
 | layout, ctl of F at full size (registers, sequencing, reset synchronizer) | routed on revision 8af5606, whose ctl RTL, package, SDC, budget table and settings are this revision's (the report's checksums pass). 3,477 cells after synthesis, 4,312 routed, 581.4 um2, no macro. 0 router violations. At 2,083 ps, WC setup +83.4 ps, hold +53.6 ps, recovery +1,485.3 ps, removal +119.4 ps, BC setup +206.4 ps, hold +13.6 ps, recovery +1,795.4 ps, removal +52.1 ps. Flow 1,350 s, detailed routing 13:08 at a peak of 2.3 GB | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_ctl`, `make -C syn pnr-report` |
 | layout, ctl of S at full size | routed on revision 8af5606 as F. 3,577 cells after synthesis, 4,384 routed, 592.1 um2. 0 router violations. At 2,083 ps, WC setup +56.9 ps, hold +53.4 ps, recovery +1,341.9 ps, removal +114.4 ps, BC setup +177.1 ps, hold +15.2 ps, recovery +1,753.0 ps, removal +55.7 ps. Flow 1,067 s, detailed routing 9:36 at 2.2 GB | as for ctl of F | `make -C syn pnr-S_ctl` |
-| layout, ingest of F at full size, 25% utilization | routed on revision 2db22a6, whose ingest RTL, package, SDC, budget table and settings are this revision's. 7,491 cells after synthesis, 8,635 routed, 24 macros, 9,879.4 um2. 0 router violations. At 2,083 ps, WC setup -53.8 ps, hold +53.3 ps, recovery +1,191.5 ps, removal +86.8 ps, BC setup +107.3 ps, hold +8.2 ps, recovery +1,468.9 ps, removal +25.6 ps. The failing path is the collision check that passes through ingest, store_cell_rdata to ingest_store_row_wdata (see known issues). Flow 3,506 s, detailed routing 41:31 at a peak of 11.4 GB | as for ctl of F | `make -C syn pnr-F_ingest` |
+| layout, ingest of F at full size, 25% utilization, ports unbuffered | routed on revision 7c889f2, whose ingest RTL, package, SDC, budget table and settings are this revision's. 7,491 cells after synthesis, 8,264 routed, 24 macros, 9,851.7 um2. 0 router violations. At 2,083 ps, WC setup -15.8 ps, hold +33.7 ps, recovery +1,207.5 ps, removal +82.1 ps, BC setup +129.2 ps, hold +14.4 ps, recovery +1,472.3 ps, removal +24.1 ps. The failing path is the collision check that passes through ingest, store_cell_rdata to ingest_store_row_wdata (see known issues). Flow 2,025 s, detailed routing 24:36 at a peak of 11.7 GB. The run before, on 2db22a6 with buffered ports, missed WC setup by 53.8 ps on the same path | as for ctl of F | `make -C syn pnr-F_ingest` |
 | layout, emit and hitbuf of F, loop, ingest and emit of S | not run | as for ctl of F | `make pnr` |
-| timing of the assembled block, hrl_top over the unit netlists | F with the routed ctl and ingest and the other units synthesized (STA_STAGE=mix): the reference flops of ctl arrive at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC), those of ingest at 277.9 to 289.5 ps and 159.1 to 166.1 ps, so the skew between the two is 164.2 ps at WC and 99.0 ps at BC, and five rows between them and the s_axis port miss hold by up to 113.4 ps. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
+| timing of the assembled block, hrl_top over the unit netlists | F with the routed ctl and ingest and the other units synthesized (STA_STAGE=mix): the reference flops of ctl arrive at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC), those of ingest at 283.5 to 295.8 ps and 163.3 to 170.8 ps, so the skew between the two is 170.5 ps at WC and 103.7 ps at BC, and rows between ctl, ingest and emit and the s_axis port miss hold by up to 147.5 ps. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
 | gate-level test from X, full-size netlists of `make synth` | smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short, which takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), was last run on these netlists on revision 204c6bb, before the shared payload, and passed in both builds (16,910 and 16,620 beats). It takes 36 and 33 minutes of Icarus, so make gls takes over an hour. On an earlier revision five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
 | gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke and record_mix PASS with the same beats and cycles as on the full netlists. On revision 204c6bb, before the shared payload, flow_ring_wrap_short also passed in both builds (33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
-| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed ctl (8af5606) and the routed ingest (2db22a6): smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 12 minutes beside other jobs). F and S with the routed ctl alone: the same three PASS (4 to 5 minutes each for flow_ring_wrap_short). The ctl and ingest RTL of those revisions is this revision's. No run with a routed loop, hitbuf or emit, or with every unit routed (`make gls GLS_STAGE=final`), has been made, because those units are not routed. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"` |
+| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed ctl (8af5606) and the routed ingest (7c889f2): smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 6 minutes), and so did the routed ingest of 2db22a6 with buffered ports. F and S with the routed ctl alone: the same three PASS (4 to 5 minutes each for flow_ring_wrap_short). The ctl and ingest RTL of those revisions is this revision's. No run with a routed loop, hitbuf or emit, or with every unit routed (`make gls GLS_STAGE=final`), has been made, because those units are not routed. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output as the specification defines it,
@@ -244,16 +244,17 @@ must stay below 40,000.
 
 - Only the ctl units of both builds and the ingest of F have a routed
   layout on this revision's inputs, and the ingest of F misses WC setup by
-  53.8 ps, so this revision is a release candidate. That is the third
-  layout of the ingest of F and the first to finish routing: at 50%
-  utilization macro placement found no room beside the halos of its 24
-  commit-queue macros (MPL-0065), and at 25% the second run was killed by
-  the kernel in detailed routing. The failing path is the collision check
+  15.8 ps, so this revision is a release candidate. Four layouts of the
+  ingest of F have been made: at 50% utilization macro placement found no
+  room beside the halos of its 24 commit-queue macros (MPL-0065), at 25%
+  the next run was killed by the kernel in detailed routing, the third
+  routed clean and missed WC setup by 53.8 ps, and the fourth, with its
+  ports unbuffered, by 15.8 ps. The failing path is the collision check
   that leaves the loop as store_cell_rdata, passes through a 16-way select
   in ingest and returns as ingest_store_row_wdata within one cycle. It
   already had the least margin of any port path after synthesis (78.3 ps),
-  and the input and output buffers and wires of the layout take more than
-  that. The fix is in the RTL: move the collision select into the loop, so
+  and the wires and sizing of the layout take more than that. The fix is in
+  the RTL: move the collision select into the loop, so
   that the round trip leaves the budget table. That changes the loop's RTL
   and one budget row, so it waits for the next layout of the loop. The loop
   of F was laid out twice on an earlier revision and stopped both times in
@@ -278,7 +279,7 @@ must stay below 40,000.
   but only ctl and the ingest of F are routed, so the block has no sign-off
   timing. The clock trees of the units break the budget's assumption that
   their reference clocks arrive within 25 ps. The reference flops of the
-  routed ingest of F arrive 164.2 ps after those of ctl at WC and 99.0 ps
+  routed ingest of F arrive 170.5 ps after those of ctl at WC and 103.7 ps
   at BC, and on an earlier revision the loop's arrived about 770 ps (WC)
   and 548 ps (BC) after the clock root after clock tree synthesis, so
   every row between two units loses the difference from its hold or its
@@ -287,7 +288,7 @@ must stay below 40,000.
   unit's clock to a common insertion delay keeps the budget table and the
   unit layouts, but with the trees as they are it cannot balance the loop
   at both corners, so the loop's insertion delay must come down as well.
-  The rst_sync_n row of that run fails by up to 8.2 ns because the
+  The rst_sync_n row of that run fails by up to 8.1 ns because the
   synchronizer then drives the unbuffered reset pins of every synthesized
   unit. The nets of hrl_top are ideal, because the block has no floorplan,
   so the wire allowance and the 2 fF port load are still not checked
