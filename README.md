@@ -242,32 +242,31 @@ must stay below 40,000.
 
 ## Known issues
 
-- Only the ctl units of both builds and the ingest of F have a routed
-  layout on this revision's inputs, and the ingest of F misses WC setup by
-  15.8 ps, so this revision is a release candidate. Four layouts of the
-  ingest of F have been made: at 50% utilization macro placement found no
-  room beside the halos of its 24 commit-queue macros (MPL-0065), at 25%
-  the next run was killed by the kernel in detailed routing, the third
-  routed clean and missed WC setup by 53.8 ps, and the fourth, with its
-  ports unbuffered, by 15.8 ps. The failing path is the collision check
-  that leaves the loop as store_cell_rdata, passes through a 16-way select
-  in ingest and returns as ingest_store_row_wdata within one cycle. It
-  already had the least margin of any port path after synthesis (78.3 ps),
-  and the wires and sizing of the layout take more than that. The fix is in
-  the RTL: move the collision select into the loop, so
-  that the round trip leaves the budget table. That changes the loop's RTL
-  and one budget row, so it waits for the next layout of the loop. The loop
-  of F was laid out twice on an earlier revision and stopped both times in
-  the second iteration of detailed routing at a peak of 21.3 GB, with
-  positive slack after global routing (best WC setup +7.38 ps), so it needs
-  a run with the machine to itself. Emit and hitbuf of F and loop,
-  ingest and emit of S have not been laid out. The floorplan of the hitbuf
-  of F places its 32 macros at 50% utilization on this revision, on a die
-  of 414 um square against the loop's 359 um, whose routing took 21 GB, so
-  it needs smaller halos or a denser placement before it can be routed on
-  this machine (doc/architecture.rst, Unit floorplans). The layout report does not check
-  slew. The earlier attempts at 128 hits a frame, whose size is now gone,
-  are recorded in the history of this file.
+- Only the ctl units of both builds and the ingest of F have a routed layout
+  on this revision's inputs, and the ingest of F misses WC setup by 15.8 ps,
+  so this revision is a release candidate. Four layouts of the ingest of F
+  have been made: at 50% utilization macro placement found no room beside
+  the halos of its 24 commit-queue macros (MPL-0065), at 25% the next run
+  was killed by the kernel in detailed routing, the third routed clean and
+  missed WC setup by 53.8 ps, and the fourth, with its ports unbuffered, by
+  15.8 ps. The failing path is the collision check that leaves the loop as
+  store_cell_rdata, passes through a 16-way select in ingest and returns as
+  ingest_store_row_wdata within one cycle. It already had the least margin
+  of any port path after synthesis (78.3 ps), and the wires and sizing of
+  the layout take more than that. The fix is in the RTL: move the collision
+  select into the loop, so that the round trip leaves the budget table. That
+  changes the loop's RTL and one budget row, so it waits for the next layout
+  of the loop. The loop of F was laid out twice on an earlier revision and
+  stopped both times in the second iteration of detailed routing at a peak
+  of 21.3 GB, with positive slack after global routing (best WC setup +7.38
+  ps), so it needs a run with the machine to itself. Emit and hitbuf of F
+  and loop, ingest and emit of S have not been laid out. The floorplan of
+  the hitbuf of F places its 32 macros at 50% utilization on this revision,
+  on a die of 414 um square against the loop's 359 um, whose routing took 21
+  GB, so it needs smaller halos or a denser placement before it can be
+  routed on this machine (doc/architecture.rst, Unit floorplans). The layout
+  report does not check slew. The earlier attempts at 128 hits a frame,
+  whose size is now gone, are recorded in the history of this file.
 - The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
   from the logic each driver has before the port, not from a timed layout of
   the neighbors. With ideal clocks every row is met, but the commit
