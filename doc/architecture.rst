@@ -154,7 +154,8 @@ after a fixed number of frames.
      - tlast accepted
    * - commit k
      - frame context k mod 2 is free (walk k-2 released) and frame k is at
-       the head of the commit queue
+       the head of the commit queue, three cycles after commit k-1 ended at
+       the earliest (request and grant are flops)
      - frame-end token committed, every cell and pend write done
    * - walk k
      - commit k ended (and scrub, if aborted), COMMIT_WALK_CYCLES after the

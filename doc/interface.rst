@@ -849,8 +849,10 @@ A word can be accepted as soon as the payload and the commit queue have
 room for it. The commit queue holds COMMIT_QUEUE_DEPTH entries, one per
 complete hit and one per frame end, so a whole frame can wait in it while its
 frame context is still being walked.
-The hits of frame k are written into its frame context from the cycle after
-the release cycle of the walk of frame k-2, one hit every two cycles.
+The hits of frame k are committed to its frame context one hit every two
+cycles. The commits start at the earliest in the cycle after the release
+cycle of the walk of frame k-2 and three cycles after the frame end of frame
+k-1 left the commit queue.
 
 The walk of frame k starts once its last hit has been written, at the
 earliest COMMIT_WALK_CYCLES cycles after the cycle of that write (after the
@@ -889,7 +891,10 @@ With the output always ready, the input is held back by three limits only:
 3. The two frame contexts. The commits of frame k+2 start in the cycle after
    the release cycle of the walk of frame k, take two cycles per hit, and its
    walk starts at the earliest COMMIT_WALK_CYCLES cycles after its last
-   commit write.
+   commit write. The commit stage takes one frame at a time. A frame's
+   commits start at the earliest three cycles after the previous frame's end
+   left the commit queue, and a frame without hits takes one cycle, in which
+   its frame end leaves.
 
 No other latency costs rate, because the commit queue, the emission rings and
 the payload segments overlap the work of consecutive frames. This holds while
@@ -912,8 +917,10 @@ with every term of a frame before the first taken as zero:
      - ideal value
    * - last word of frame k accepted, a(k)
      - a(k-1) plus the input words of frame k
-   * - last commit write of frame k, c(k)
-     - max(a(k) + 2, r(k-2) + 2n(k))
+   * - last commit write of frame k, c(k), or for a frame without hits the
+       cycle in which its frame end leaves the commit queue
+     - max(a(k) + 2, r(k-2) + m(k), c(k-1) + m(k) + 2), with
+       m(k) = max(1, 2n(k))
    * - first walk cycle of frame k, s(k)
      - max(c(k) + COMMIT_WALK_CYCLES, r(k-1))
    * - release of frame k, r(k)
@@ -1082,8 +1089,8 @@ ingest to ctl
      - a word with tlast was accepted (FRAMES_IN)
    * - ingest_ctl_fill_req
      - level
-     - the head of the commit queue is the first entry of a frame without a
-       context
+     - a flop, high in the cycle after one in which the head of the commit
+       queue is the first entry of a frame without a context
    * - ctl_ingest_fill_grant
      - pulse
      - the frame context of that frame is now allocated to it. Commits start

@@ -883,6 +883,14 @@ by the model unit test ``test_frame_record_waits_for_the_walk`` in
 ``dv/model/test_hrl_rate.py`` instead, with a frame of 1,024 one-sample hits
 followed by two one-hit frames.
 
+The commit stage's term c(k-1) + m(k) + 2 sets the bound of one rate case,
+rate_random in S, where a frame of 343 hits waits for the commits of the
+frame of 35 hits before it. That case measures its bound to the cycle,
+37 cycles of 501,572 more than the schedule without the term gives, which
+the 1% margin of the testbench would let pass. The unit tests of frames
+without hits in ``dv/model/test_hrl_rate.py`` fail on the schedule without
+it.
+
 On a design that holds one frame per payload segment (revision 8af5606),
 rate_long_short and rate_long_burst measured 60% and 57% of their bounds in
 F, because no more than 12 frames could hold payload words at a time.

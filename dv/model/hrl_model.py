@@ -263,6 +263,7 @@ class FrameResult:
     clusters: list = field(default_factory=list)
     committed: int = 0
     first_stored: int | None = None
+    input_words: int = 0
 
     @property
     def accepted(self):
@@ -290,7 +291,7 @@ def samples_of(sample_words, count):
 
 def parse_frame(beats, tbin_shift, ovf_drop, sequence=0):
     """Parse the beats of one frame, the last of which carries tlast."""
-    result = FrameResult(sequence=sequence, tbin_shift=tbin_shift)
+    result = FrameResult(sequence=sequence, tbin_shift=tbin_shift, input_words=len(beats))
     headers = 0
     complete = 0
     index = 0

@@ -7,6 +7,8 @@ from dataclasses import dataclass
 COMMIT_WALK_CYCLES = 6
 COMMIT_START_CYCLES = 2
 COMMIT_CYCLES_PER_HIT = 2
+COMMIT_EMPTY_CYCLES = 1
+COMMIT_FRAME_GAP_CYCLES = 2
 WALK_SLOT_CYCLES = 5
 
 
@@ -15,6 +17,7 @@ class FrameCost:
     hits: int
     words: int
     beats: int
+    input_words: int
 
 
 @dataclass(frozen=True)
@@ -39,7 +42,7 @@ class Bound:
 
 
 def frame_costs(results, beats):
-    """Hits, words and output beats of each frame, from the model's results and output."""
+    """Hits, hit words, input words and output beats of each frame, from the model."""
     counts = []
     count = 0
     for _, last in beats:
@@ -52,7 +55,8 @@ def frame_costs(results, beats):
     costs = []
     for result, frame_beats in zip(results, counts):
         words = sum(len(hit.words) for hit in result.hits)
-        costs.append(FrameCost(hits=result.accepted, words=words, beats=frame_beats))
+        costs.append(FrameCost(hits=result.accepted, words=words, beats=frame_beats,
+                               input_words=result.input_words))
     return costs
 
 
@@ -65,9 +69,14 @@ def ideal_schedule(costs):
         return values[index] if index >= 0 else 0
 
     for cost in costs:
-        accept_k = back(accept, 1) + cost.words
+        # every word of the frame counts at the input, null words and dropped hits included
+        accept_k = back(accept, 1) + cost.input_words
+
+        # one frame at a time in the commit stage, a frame without hits taking one cycle
+        commit_cycles = max(COMMIT_EMPTY_CYCLES, COMMIT_CYCLES_PER_HIT * cost.hits)
         commit_k = max(accept_k + COMMIT_START_CYCLES,
-                       back(release, 2) + COMMIT_CYCLES_PER_HIT * cost.hits)
+                       back(release, 2) + commit_cycles,
+                       back(commit, 1) + commit_cycles + COMMIT_FRAME_GAP_CYCLES)
         start_k = max(commit_k + COMMIT_WALK_CYCLES, back(release, 1))
         release_k = start_k + WALK_SLOT_CYCLES * cost.hits
         # the frame record follows the last cluster, known only at the release

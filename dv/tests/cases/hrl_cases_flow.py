@@ -178,17 +178,15 @@ def absorbed(costs, build, payload_words):
 def fill_cycles(costs, walked, count):
     """Cycles in which a block built to the specification takes the first count frames.
 
-    Frame k is committed from the release of the walk of frame k-2, so the frames in the
-    contexts are in once the last walk that fits in the rings has ended, and the frames in
-    the queue need at most their own words after that.
+    Frame k is committed from the release of the walk of frame k-2 and after the commits of
+    frame k-1, so the frames in the contexts are in once the ideal schedule has committed the
+    second of them, and the frames in the queue need at most their own words after that.
     """
     if count >= walked + NUM_CTX:
         schedule = hrl_rate.ideal_schedule(
-            [hrl_rate.FrameCost(cost.hits, cost.words, 0) for cost in costs[:walked]])
-        releases = [0] * NUM_CTX + schedule.release
-        contexts_in = max(releases[walked + slot] + hrl_rate.COMMIT_CYCLES_PER_HIT
-                          * costs[walked + slot].hits for slot in range(NUM_CTX))
-        contexts_in += hrl_rate.COMMIT_START_CYCLES
+            [hrl_rate.FrameCost(cost.hits, cost.words, 0, cost.beats)
+             for cost in costs[:walked + NUM_CTX]])
+        contexts_in = schedule.commit[-1] + hrl_rate.COMMIT_START_CYCLES
         return contexts_in + sum(cost.beats for cost in costs[walked + NUM_CTX:count])
     if sum(cost.entries for cost in costs[NUM_CTX:count]) <= COMMIT_QUEUE_DEPTH:
         return sum(cost.beats for cost in costs[:count])

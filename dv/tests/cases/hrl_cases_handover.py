@@ -24,7 +24,8 @@ RESET_SPREAD = 8
 
 
 def schedule_of(group):
-    costs = [hrl_rate.FrameCost(cost.hits, cost.words, 0) for cost in map(cost_of, group)]
+    costs = [hrl_rate.FrameCost(cost.hits, cost.words, 0, cost.beats)
+             for cost in map(cost_of, group)]
     return hrl_rate.ideal_schedule(costs)
 
 

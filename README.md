@@ -170,7 +170,7 @@ bound.
 | 15 samples, n = 16 | 0.8977 | 0.8977 | output | 1.0000 | 1.0000 | input |
 | 15 samples, n = 64 | 0.9388 | 0.9388 | output | 1.0000 | 1.0000 | input |
 | 15 samples, n = 1,024 | 0.9381 | 0.9381 | output | 1.0000 | 1.0000 | input |
-| random sizes 1 to 1,024 | 0.9416 | 0.9416 | output | 0.9470 | 0.9471 | context |
+| random sizes 1 to 1,024 | 0.9416 | 0.9416 | output | 0.9470 | 0.9470 | context |
 | alternating 1,024 and 1 | 0.7144 | 0.7144 | output | 0.7144 | 0.7144 | context |
 | rising then falling ramp | 0.9408 | 0.9409 | output | 0.9914 | 0.9914 | output |
 | 1 sample, n = 1 | 0.3077 | 0.3077 | context | 0.2500 | 0.2500 | output |
