@@ -1114,16 +1114,15 @@ that continues outside the unit. The clock reaches the root buffer of every
 unit at 0 ps. The wire allowance and the 2 fF port load of the budget are
 therefore still not checked.
 
-On this revision the ctl of F is the one unit routed in a layout run that
-matches it (revision 143df88, whose RTL, config and budget rows are those of
-this revision), and it was timed with the other units synthesized
-(``STA_STAGE=mix``). The ingest of F (revision 143df88) and its loop
-(revision afa3285, with the same loop RTL and config) had passed clock tree
-synthesis, and their insertion delays were read once in OpenROAD from that
-database (``4_cts.odb``) with parasitics estimated from placement, which put
-those of ctl 13 to 15 ps above its routed values. No make target repeats
-that reading. The ingest run was killed in detailed
-routing (signal 9), and the loop run had not finished. The slacks are from
+The table is from a run with the routed ctl of F (revision 143df88) and the
+other units synthesized (``STA_STAGE=mix``). The insertion delays of the
+ingest of F (143df88) and its loop (afa3285, with the same loop RTL and
+config) were read once in OpenROAD after clock tree synthesis
+(``4_cts.odb``), with parasitics estimated from placement, which put those
+of ctl 13 to 15 ps above its routed values. No make target repeats that
+reading. With the routed ctl (8af5606) and the routed ingest (7c889f2) of
+this revision's RTL, ``STA_STAGE=mix`` puts the reference flops of ingest
+170.5 ps (WC) and 103.7 ps (BC) after those of ctl. The slacks are from
 ``STA_STAGE=unit_synth``, with every unit synthesized and ideal clocks. All
 figures are in ps.
 
@@ -1212,8 +1211,8 @@ Unit synthesis
 ^^^^^^^^^^^^^^
 
 ``make -C syn synth-F_ingest`` and the like synthesize one unit alone and
-time it at WC with ideal clocks against the table. The figures of the F
-loop are from the synthesis step of its layout run, timed in the same way.
+time it at WC with ideal clocks against the table. Every figure below is
+from the unit synthesis of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -1244,9 +1243,9 @@ loop are from the synthesis step of its layout run, timed in the same way.
      - 130.1
    * - F
      - emit
-     - 20,433
+     - 20,426
      - 16
-     - 960.2
+     - 967.2
      - 207.5
    * - F
      - ctl
@@ -1268,9 +1267,9 @@ loop are from the synthesis step of its layout run, timed in the same way.
      - 78.7
    * - S
      - emit
-     - 17,602
+     - 17,229
      - 12
-     - 991.2
+     - 838.3
      - 207.5
    * - S
      - ctl
@@ -1301,7 +1300,7 @@ removal only after it is buffered.
    * - ctl_ingest_cfg
      - flop
      - ctl, 186.6
-     - ingest, 1,656.2
+     - ingest, 1,627.0
    * - ctl_ingest_payload_free, ctl_ingest_payload_segments (F)
      - decode
      - ctl, 747.7
@@ -1309,14 +1308,14 @@ removal only after it is buffered.
    * - ctl_ingest_fill_grant
      - flop
      - ctl, 207.5
-     - ingest, 508.7
+     - ingest, 495.2
    * - ingest_ctl\_*
      - flop
      - ingest, 203.7
      - ctl, 760.8
    * - ingest_store_cell_en, ingest_store_cell_we
      - decode
-     - ingest, 114.2
+     - ingest, 114.3
      - loop, 497.6
    * - ingest_store_row_wdata
      - decode
@@ -1324,15 +1323,15 @@ removal only after it is buffered.
      - loop, 677.5
    * - ingest_store_bank_gate
      - decode
-     - ingest, 508.7
-     - loop, 792.6
+     - ingest, 495.2
+     - loop, 792.5
    * - ingest_store\_* (other), ingest_pend_set\_*
      - select
-     - ingest, 244.8
-     - loop, 973.9
+     - ingest, 244.4
+     - loop, 960.7
    * - store_cell_rdata
      - ram
-     - loop, 540.7
+     - loop, 540.4
      - ingest, 78.3
    * - ingest_hitbuf\_* (F)
      - decode
@@ -1344,7 +1343,7 @@ removal only after it is buffered.
      - hitbuf, 598.0
    * - walk_store_row\_* (F)
      - request
-     - loop, 471.7
+     - loop, 806.4
      - hitbuf, 130.1
    * - hitbuf_walk_ptr_rdata (F)
      - ram
@@ -1352,12 +1351,12 @@ removal only after it is buffered.
      - loop, 1,138.6
    * - emit_hitbuf_word\_* (F)
      - decode
-     - emit, 391.7
+     - emit, 425.7
      - hitbuf, 457.7
    * - hitbuf_emit_word_rdata (F)
      - ram
      - hitbuf, 417.7
-     - emit, 1,042.0
+     - emit, 1,041.4
    * - ctl_pend_gate_en
      - decode
      - ctl, 934.1
@@ -1376,24 +1375,20 @@ removal only after it is buffered.
      - loop, 471.7
    * - walk_ctl\_*
      - flop
-     - loop, 185.7
+     - loop, 178.1
      - ctl, 819.2
    * - walk_emit\_*
      - flop
      - loop, 164.5
-     - emit, 636.4
+     - emit, 555.8
    * - emit_ctl\_*
      - flop
      - emit, 207.5
      - ctl, 747.7
    * - block ports
      - 30% outside
-     - ingest 641.3, emit 1,124.5, ctl 368.5
+     - ingest 641.3, emit 1,119.4, ctl 368.5
      -
-
-The figures of ingest, hitbuf and emit are from the table of this revision.
-Those of ctl are from the revision before the select class and the skew
-allowance, whose rows at ctl are unchanged.
 
 Unit floorplans
 ^^^^^^^^^^^^^^^
@@ -1428,22 +1423,22 @@ gave a core of 127,676 um2.
      - ingest
      - 24 of 256x32
      - 8,427
-     - 976
-     - 18,805
+     - 999
+     - 18,853
      - 20,269
    * - F
      - hitbuf
      - 24 of 2048x39, 8 of 256x32
      - 84,096
-     - 735
-     - 169,662
+     - 793
+     - 169,777
      - 130,940
    * - F
      - emit
      - 16 of 2048x39
      - 54,192
-     - 2,799
-     - 113,981
+     - 2,797
+     - 113,977
      - 82,789
    * - S
      - loop
@@ -1463,8 +1458,8 @@ gave a core of 127,676 um2.
      - emit
      - 12 of 2048x39
      - 40,644
-     - 2,404
-     - 86,095
+     - 2,364
+     - 86,015
      - 62,092
 
 Only hitbuf has a larger core than the loop, by a third, and detailed routing
@@ -1487,33 +1482,27 @@ ingest is laid out at 25%.
 Layout runs
 ^^^^^^^^^^^
 
-The ctl units of both builds are routed on revision 143df88, whose ctl RTL
-and config settings are those of this revision, with every check of the
-layout report met at both corners (README, Measured results). Their
-detailed routing needs 2.6 GB and about a quarter of an hour.
+The ctl units of both builds are routed on revision 8af5606, whose ctl RTL,
+SDC, budget table and config settings are those of this revision, with every
+check of the layout report met at both corners (README, Measured results).
+Their detailed routing needs 2.3 GB and about a quarter of an hour.
 
-The loop of F was laid out twice, on ae5cf61 and on afa3285 (the hold
-margin), both times at a core of 127,676 um2, with the loop RTL of this
-revision but for the payload constants of the package, which the loop does
-not read. After global routing the worst setup slack at WC was +3.31 ps and
-+7.38 ps, on the path from a cell bank read to the store_cell_rdata port
-budget. The first iteration of detailed routing took 1:04:15 and 1:11:15
-with 12,577 and 12,934 violations and a peak of 21.6 and 21.3 GB, against 31
-minutes on an earlier loop run with nothing else on the machine. Both runs
-were stopped in the second iteration so that other work could use the
-machine. The loop's layout therefore needs the machine to itself.
+The loop of F is not routed. Its runs, at a core of 127,676 um2 with the
+loop RTL of this revision but for the payload constants of the package,
+which the loop does not read, have at best +7.38 ps of WC setup slack after
+global routing (afa3285), on the path from a cell bank read to the
+store_cell_rdata port budget. The first iteration of its detailed routing
+peaks at about 21 GB and takes 31 minutes with nothing else on the machine
+and over an hour with other jobs beside it, so the loop's layout needs the
+machine to itself.
 
-The ingest of F failed macro placement at 50% (MPL-0065) and is laid out at
-25%. Its first run at 25% was killed by the kernel in detailed routing when
-the loop's routing ran beside it. On revision 2db22a6 it routed with no
-violation, met hold at both corners and BC setup, and missed WC setup by
-53.8 ps on the collision check that passes through it (store_cell_rdata to
-ingest_store_row_wdata), because the input and output buffers that the flow
-puts on its ports took more than the 78.3 ps that synthesis left on that
-path. Its ports are therefore left unbuffered (DONT_BUFFER_PORTS), and on
-7c889f2 the same path misses by 15.8 ps, the wire and sizing of the layout
-taking the rest. Moving the
+The ingest of F is routed on 7c889f2 at 25% utilization with its ports
+unbuffered (DONT_BUFFER_PORTS), with no violation, hold met at both corners
+and BC setup met. It misses WC setup by 15.8 ps on the collision check that
+passes through it (store_cell_rdata to ingest_store_row_wdata), because the
+wires and sizing of the layout take more than the 78.3 ps that synthesis
+leaves on that path. The buffers that the flow puts on unit ports would take
+more still, which is why the ports are left unbuffered. Moving the
 collision select into the loop removes the path from ingest, at the cost of
-a change to the loop and one row of the budget table. The ctl units of both
-builds route and meet every check. Every other unit of both builds is still
-to be laid out.
+a change to the loop and one row of the budget table. Every other unit of
+both builds is still to be laid out.

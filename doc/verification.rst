@@ -1247,14 +1247,12 @@ write.
        one cycle after the last beat
      - k-induction of depth 3 with 43 harness invariants
      - proven for every reachable state, queue and ring wrap-around included
-       (8.2 minutes of process time with the machine loaded, 5.0 minutes unloaded two
-       revisions before)
    * - records
      - the checks of prove, and the watched frame's record fields, its CLUSTERS
        count and the hit and segment counts of its frame_done
      - k-induction of depth 3 with 63 harness invariants
-     - proven for every reachable state (``make formal-emit-full``, 22.2 minutes of
-       process time with the machine loaded, 13 minutes unloaded two revisions before)
+     - proven for every reachable state (``make formal-emit-full``, 7.6 minutes on
+       this revision)
    * - cover
      - a watched frame of three hits in two clusters, the first with both sides
      - cover of a directed run
@@ -1262,8 +1260,8 @@ write.
    * - cover_frame
      - the same run to the start of the second cluster and to the frame record
      - cover of a directed run
-     - reached in cycles 30 and 37 (``make formal-emit-full``, 17.0 minutes with the
-       machine loaded, 12 minutes unloaded two revisions before)
+     - reached in cycles 30 and 37 (``make formal-emit-full``, 7.9 minutes on this
+       revision)
 
 Order of hits and clusters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2012,12 +2010,9 @@ before it. The test prints PASS or FAIL, and the make target fails unless the
 log holds PASS and no FAIL.
 
 On this revision both builds pass on the full-size netlists of ``make synth``
-and over the synthesized netlists of their units, and both pass with the
-routed netlist of their ctl unit and the RTL of the others, every run with no
-unknown output bit. On the full-size netlists, flow_ring_wrap_short ran after
-the other two cases, in a run of its own. Beats are output beats, cycles
-count from the start of the run, and the times are Icarus run times on this
-machine with other jobs running.
+and over the synthesized netlists of their units, every run with no unknown
+output bit. Beats are output beats, cycles count from the start of the run,
+and the times are Icarus run times on this machine.
 
 .. list-table::
    :header-rows: 1
@@ -2030,54 +2025,36 @@ machine with other jobs running.
    * - F, ``1_2_yosys.v`` of ``make synth``
      - 104 macros (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32),
        68 ICGx4, 2 ICGx1
-     - PASS, 61 beats, 2,634 cycles, 96 s
-     - PASS, 725 beats, 3,826 cycles, 182 s
-     - PASS, 16,910 beats, 27,604 cycles, 2,162 s
+     - PASS, 61 beats, 2,634 cycles, 20 s
+     - PASS, 725 beats, 3,826 cycles, 61 s
+     - PASS, 16,910 beats, 27,604 cycles, 575 s
    * - S, ``1_2_yosys.v`` of ``make synth``
      - 60 macros (28 fakeram7_2048x39, 32 of 128x64), 52 ICGx4, 2 ICGx1
-     - PASS, 28 beats, 2,612 cycles, 79 s
-     - PASS, 152 beats, 3,622 cycles, 120 s
-     - PASS, 16,620 beats, 27,208 cycles, 1,954 s
+     - PASS, 28 beats, 2,612 cycles, 12 s
+     - PASS, 152 beats, 3,622 cycles, 31 s
+     - PASS, 16,620 beats, 27,208 cycles, 421 s
    * - F, hrl_top over ``1_2_yosys.v`` of F_loop, F_ingest, F_emit,
        F_hitbuf and F_ctl
      - as F above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (24
        macros, 8 ICGx4), emit (16, 8) and hitbuf (32, 20)
-     - PASS, 61 beats, 2,634 cycles, 116 s
-     - PASS, 725 beats, 3,826 cycles, 194 s
-     - PASS, 16,910 beats, 27,604 cycles, 1,953 s
+     - PASS, 61 beats, 2,634 cycles, 16 s
+     - PASS, 725 beats, 3,826 cycles, 37 s
+     - PASS, 16,910 beats, 27,604 cycles, 579 s
    * - S, hrl_top over ``1_2_yosys.v`` of S_loop, S_ingest, S_emit and
        S_ctl
      - as S above, in loop (32 macros, 32 ICGx4, 2 ICGx1), ingest (16
        macros, 16 ICGx4) and emit (12, 4)
-     - PASS, 28 beats, 2,612 cycles, 98 s
-     - PASS, 152 beats, 3,622 cycles, 154 s
-     - PASS, 16,620 beats, 27,208 cycles, 1,768 s
-   * - F, hrl_top over ``6_final.v`` of F_ctl (layout on 204c6bb) and the
-       RTL of the other units
-     - none in ctl (4,226 cells with its clock tree and tie cells), the RTL
-       units as F above
-     - PASS, 61 beats, 2,634 cycles, 21 s
-     - PASS, 725 beats, 3,826 cycles, 29 s
-     - PASS, 16,910 beats, 27,604 cycles, 367 s
-   * - F, as above with F_ctl laid out again on 143df88, hold repaired to a
-       20 ps margin
-     - none in ctl (4,312 cells)
-     - PASS, 61 beats, 2,634 cycles, 11 s
-     - PASS, 725 beats, 3,826 cycles, 21 s
-     - PASS, 16,910 beats, 27,604 cycles, 357 s
-   * - S, hrl_top over ``6_final.v`` of S_ctl (layout on 143df88) and the
-       RTL of the other units
-     - none in ctl (4,384 cells), the RTL units as S above
      - PASS, 28 beats, 2,612 cycles, 12 s
-     - PASS, 152 beats, 3,622 cycles, 19 s
-     - PASS, 16,620 beats, 27,208 cycles, 335 s
+     - PASS, 152 beats, 3,622 cycles, 21 s
+     - PASS, 16,620 beats, 27,208 cycles, 413 s
 
-The ctl RTL of 143df88 is that of this revision. No other unit was routed in
-time for this run, so the routed loop of F, the loop and ctl together, the
-other units and the block with every unit routed (``GLS_STAGE=final`` for
-every unit) have not been run. On the netlists of every unit,
-flow_ring_wrap_short takes 29 to 36 minutes of Icarus time a build, close to
-90% of the run, so ``make gls`` takes over an hour for both builds.
+The routed netlists of the ctl units (layouts on 8af5606) and of the ingest
+of F (7c889f2), whose RTL is that of this revision, pass the same three
+cases with the same beats and cycles, with the other units from RTL: F with
+ctl and ingest routed, F with ctl routed and S with ctl routed
+(``GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"`` and ``"ctl"``). No other
+unit is routed, so the routed loop, hitbuf and emit and the block with every
+unit routed (``GLS_STAGE=final`` for every unit) have not been run.
 
 The test was shown to fail on faults forced onto the output ports of the F
 netlist of ``make synth`` by a second top module, in throwaway runs of smoke.

@@ -133,25 +133,25 @@ was run on.
 | macro clock enables per cycle | 0.87 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 355 line points, 99.7% of 578 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
-| deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived. M35 left the table when the collision select of commit removed its line, and M42 was drawn in its place | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
 | CI run, clean clone, empty HOME | on ae80911, this revision but for a reflow of README: passed in 1,502 s on this 8-core machine with nothing else running, and in 1,664 s on 8ff3ca5 with gate-level runs and a floorplan beside it. make test 359 passed, coverage 99.4% of lines and 99.7% of branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
-| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal passed on this revision in 21.4 minutes on the loaded machine, the response task the longest. After one of its rules was corrected, the response task alone passed again in 15.4 minutes of process time. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
+| emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal pass on this revision, the response task the longest. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | synthesis, F, full size | 69,383 cells, 9,048 flops, 104 macros, 213,265 um2, worst setup slack +409.0 ps (an APB read), +813.2 ps register to register (the commit queue's write index to a queue macro address), worst clock-gate enable +1,049.1 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S, full size | 58,851 cells, 7,230 flops, 60 macros, 112,417 um2, worst setup slack +411.2 ps, +846.6 ps register to register, worst clock-gate enable +1,088.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 130.1 ps (F hitbuf, the walk's pointer-table request); register to register at least +809.7 ps. The units of F ingest and hitbuf and of S ingest were synthesized on this revision, the others on earlier revisions with the same unit RTL, package aside. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
-| power, F, slow corner, 480 MHz | 17.8 mW at 10% load and 27.8 mW at full load, of which the macros take 80.7% and 81.5% (13.4 mW of macro leakage). On 204c6bb, before the shared payload, 17.7 and 27.4 mW, and on an earlier revision with the RAMs clocked through the walk and while held, 23.5 and 69.2 mW | printed | `make power` |
-| power, S, slow corner, 480 MHz | 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.1% and 75.0% (7.7 mW of macro leakage). On an earlier revision with the RAMs clocked through the walk and while held, 13.3 and 46.3 mW | printed | `make power` |
-| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision afa3285, whose loop RTL is this revision's but for the payload constants of the package, which the loop does not read, and before the SDC and budget table joined the checksums of a run: 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps, after global routing +7.38 ps (a bank read to the store_cell_rdata port budget). The first iteration of detailed routing took 1:11:15 with 12,934 violations at a peak of 21.3 GB, and the run was stopped in the second. The run before, on ae5cf61, stopped at the same point (+3.31 ps after global routing, 1:04:15, 12,577 violations, 21.6 GB) | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
+| synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 130.1 ps (F hitbuf, the walk's pointer-table request); register to register at least +809.7 ps. Every unit of both builds was synthesized on this revision. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
+| power, F, slow corner, 480 MHz | 17.8 mW at 10% load and 27.8 mW at full load, of which the macros take 80.7% and 81.5% (13.4 mW of macro leakage) | printed | `make power` |
+| power, S, slow corner, 480 MHz | 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.1% and 75.0% (7.7 mW of macro leakage) | printed | `make power` |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed. Run on revision afa3285, whose loop RTL is this revision's but for the payload constants of the package, which the loop does not read. The checksums of that run do not cover the SDC and budget table. 31,930 standard cells and 32 macros after synthesis, core 127,676 um2 at 50% utilization. After clock tree synthesis WC setup +8.78 ps, after global routing +7.38 ps (a bank read to the store_cell_rdata port budget). The first iteration of detailed routing took 1:11:15 with 12,934 violations at a peak of 21.3 GB, and the run was stopped in the second | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
 | layout, ctl of F at full size (registers, sequencing, reset synchronizer) | routed on revision 8af5606, whose ctl RTL, package, SDC, budget table and settings are this revision's (the report's checksums pass). 3,477 cells after synthesis, 4,312 routed, 581.4 um2, no macro. 0 router violations. At 2,083 ps, WC setup +83.4 ps, hold +53.6 ps, recovery +1,485.3 ps, removal +119.4 ps, BC setup +206.4 ps, hold +13.6 ps, recovery +1,795.4 ps, removal +52.1 ps. Flow 1,350 s, detailed routing 13:08 at a peak of 2.3 GB | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_ctl`, `make -C syn pnr-report` |
 | layout, ctl of S at full size | routed on revision 8af5606 as F. 3,577 cells after synthesis, 4,384 routed, 592.1 um2. 0 router violations. At 2,083 ps, WC setup +56.9 ps, hold +53.4 ps, recovery +1,341.9 ps, removal +114.4 ps, BC setup +177.1 ps, hold +15.2 ps, recovery +1,753.0 ps, removal +55.7 ps. Flow 1,067 s, detailed routing 9:36 at 2.2 GB | as for ctl of F | `make -C syn pnr-S_ctl` |
-| layout, ingest of F at full size, 25% utilization, ports unbuffered | routed on revision 7c889f2, whose ingest RTL, package, SDC, budget table and settings are this revision's. 7,491 cells after synthesis, 8,264 routed, 24 macros, 9,851.7 um2. 0 router violations. At 2,083 ps, WC setup -15.8 ps, hold +33.7 ps, recovery +1,207.5 ps, removal +82.1 ps, BC setup +129.2 ps, hold +14.4 ps, recovery +1,472.3 ps, removal +24.1 ps. The failing path is the collision check that passes through ingest, store_cell_rdata to ingest_store_row_wdata (see known issues). Flow 2,025 s, detailed routing 24:36 at a peak of 11.7 GB. The run before, on 2db22a6 with buffered ports, missed WC setup by 53.8 ps on the same path | as for ctl of F | `make -C syn pnr-F_ingest` |
+| layout, ingest of F at full size, 25% utilization, ports unbuffered | routed on revision 7c889f2, whose ingest RTL, package, SDC, budget table and settings are this revision's. 7,491 cells after synthesis, 8,264 routed, 24 macros, 9,851.7 um2. 0 router violations. At 2,083 ps, WC setup -15.8 ps, hold +33.7 ps, recovery +1,207.5 ps, removal +82.1 ps, BC setup +129.2 ps, hold +14.4 ps, recovery +1,472.3 ps, removal +24.1 ps. The failing path is the collision check that passes through ingest, store_cell_rdata to ingest_store_row_wdata (see known issues). Flow 2,025 s, detailed routing 24:36 at a peak of 11.7 GB | as for ctl of F | `make -C syn pnr-F_ingest` |
 | layout, emit and hitbuf of F, loop, ingest and emit of S | not run | as for ctl of F | `make pnr` |
 | timing of the assembled block, hrl_top over the unit netlists | F with the routed ctl and ingest and the other units synthesized (STA_STAGE=mix): the reference flops of ctl arrive at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC), those of ingest at 283.5 to 295.8 ps and 163.3 to 170.8 ps, so the skew between the two is 170.5 ps at WC and 103.7 ps at BC, and rows between ctl, ingest and emit and the s_axis port miss hold by up to 147.5 ps. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
-| gate-level test from X, full-size netlists of `make synth` | smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short, which takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), was last run on these netlists on revision 204c6bb, before the shared payload, and passed in both builds (16,910 and 16,620 beats). It takes 36 and 33 minutes of Icarus, so make gls takes over an hour. On an earlier revision five output ports forced unknown in throwaway runs each failed it | PASS, control outputs known from the first cycle of reset | `make gls` |
-| gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke and record_mix PASS with the same beats and cycles as on the full netlists. On revision 204c6bb, before the shared payload, flow_ring_wrap_short also passed in both builds (33 minutes in F, 29 in S). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
-| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed ctl (8af5606) and the routed ingest (7c889f2): smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 6 minutes), and so did the routed ingest of 2db22a6 with buffered ports. F and S with the routed ctl alone: the same three PASS (4 to 5 minutes each for flow_ring_wrap_short). The ctl and ingest RTL of those revisions is this revision's. No run with a routed loop, hitbuf or emit, or with every unit routed (`make gls GLS_STAGE=final`), has been made, because those units are not routed. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"` |
+| gate-level test from X, full-size netlists of `make synth` | smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short, which takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), PASS in both builds (16,910 and 16,620 beats, 10 and 7 minutes of Icarus) | PASS, control outputs known from the first cycle of reset | `make gls` |
+| gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 10 and 7 minutes). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
+| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed ctl (8af5606) and the routed ingest (7c889f2): smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 6 minutes). F and S with the routed ctl alone: the same three PASS (4 to 5 minutes each for flow_ring_wrap_short). The ctl and ingest RTL of those revisions is this revision's. No run with a routed loop, hitbuf or emit, or with every unit routed (`make gls GLS_STAGE=final`), has been made, because those units are not routed. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output as the specification defines it,
@@ -182,10 +182,7 @@ bound.
 A measured figure can exceed its bound by a few parts in a thousand, because
 the window starts and ends on output beats while the ideal schedule counts
 whole frames. The testbench fails a case below 98% of its bound or more than
-1% above it. Before the commit queue, the rings and the payload segments,
-the same cases measured 38% to 92% of their bounds for n of 1 to 4, random
-and alternating sizes, and before consecutive frames shared the payload
-segments the two cases of long and short frames measured 60% and 57% in F.
+1% above it.
 
 The enabled-flop fraction is counted by the bound power checker from the flop
 enables and clock gates themselves, over every register bit that the RTL
@@ -205,11 +202,7 @@ of each access of the slot, and its table row select is decoded from the
 slot phase and its registered choices, so no enable depends on the bank read
 of the same cycle. A bank gate opens without an access only for a commit
 write that the collision check drops, and a table row only when the walk's
-candidate fails its pend check. Two revisions before this one, the context
-RAM gates also followed each access (0.93 and 7.92 macro clock enables per
-cycle in F at 10% and full load), but that enable was decoded from the
-walk's neighbor choice, which depends on the previous bank read, and missed
-setup after clock tree synthesis. Most of the macro power at 10% load is the
+candidate fails its pend check. Most of the macro power at 10% load is the
 leakage of the fakeram Liberty models, which does not depend on load.
 
 The layout is made unit by unit at full size (1,024 hits, 256 channels, 64
@@ -244,29 +237,22 @@ must stay below 40,000.
 
 - Only the ctl units of both builds and the ingest of F have a routed layout
   on this revision's inputs, and the ingest of F misses WC setup by 15.8 ps,
-  so this revision is a release candidate. Four layouts of the ingest of F
-  have been made: at 50% utilization macro placement found no room beside
-  the halos of its 24 commit-queue macros (MPL-0065), at 25% the next run
-  was killed by the kernel in detailed routing, the third routed clean and
-  missed WC setup by 53.8 ps, and the fourth, with its ports unbuffered, by
-  15.8 ps. The failing path is the collision check that leaves the loop as
-  store_cell_rdata, passes through a 16-way select in ingest and returns as
-  ingest_store_row_wdata within one cycle. It already had the least margin
-  of any port path after synthesis (78.3 ps), and the wires and sizing of
-  the layout take more than that. The fix is in the RTL: move the collision
+  so this revision is a release candidate. The failing path is the
+  collision check that leaves the loop as store_cell_rdata, passes through
+  a 16-way select in ingest and returns as ingest_store_row_wdata within one
+  cycle. It has the least margin of any port path after synthesis (78.3
+  ps), and the wires and sizing of the layout take more than that even with
+  the ingest ports unbuffered. The fix is in the RTL: move the collision
   select into the loop, so that the round trip leaves the budget table. That
   changes the loop's RTL and one budget row, so it waits for the next layout
-  of the loop. The loop of F was laid out twice on an earlier revision and
-  stopped both times in the second iteration of detailed routing at a peak
-  of 21.3 GB, with positive slack after global routing (best WC setup +7.38
-  ps), so it needs a run with the machine to itself. Emit and hitbuf of F
-  and loop, ingest and emit of S have not been laid out. The floorplan of
-  the hitbuf of F places its 32 macros at 50% utilization on this revision,
-  on a die of 414 um square against the loop's 359 um, whose routing took 21
-  GB, so it needs smaller halos or a denser placement before it can be
+  of the loop. The loop of F is not routed. Its detailed routing needs about
+  21 GB and the machine to itself, and its best figure is WC setup +7.38 ps
+  after global routing. Emit and hitbuf of F and loop, ingest and emit of S
+  have not been laid out. The floorplan of the hitbuf of F places its 32
+  macros at 50% utilization on a die of 414 um square against the loop's
+  359 um, so it needs smaller halos or a denser placement before it can be
   routed on this machine (doc/architecture.rst, Unit floorplans). The layout
-  report does not check slew. The earlier attempts at 128 hits a frame,
-  whose size is now gone, are recorded in the history of this file.
+  report does not check slew.
 - The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
   from the logic each driver has before the port, not from a timed layout of
   the neighbors. With ideal clocks every row is met, but the commit
@@ -279,14 +265,15 @@ must stay below 40,000.
   timing. The clock trees of the units break the budget's assumption that
   their reference clocks arrive within 25 ps. The reference flops of the
   routed ingest of F arrive 170.5 ps after those of ctl at WC and 103.7 ps
-  at BC, and on an earlier revision the loop's arrived about 770 ps (WC)
-  and 548 ps (BC) after the clock root after clock tree synthesis, so
-  every row between two units loses the difference from its hold or its
-  setup, and s_axis moves against APB by the same amount
-  (doc/architecture.rst, Port timing). A parent clock tree that delays each
-  unit's clock to a common insertion delay keeps the budget table and the
-  unit layouts, but with the trees as they are it cannot balance the loop
-  at both corners, so the loop's insertion delay must come down as well.
+  at BC, and in the loop's unrouted run (afa3285) its reference flops
+  arrived about 770 ps (WC) and 548 ps (BC) after the clock root after
+  clock tree synthesis, so every row between two units loses the
+  difference from its hold or its setup, and s_axis moves against APB by
+  the same amount (doc/architecture.rst, Port timing). A parent clock tree
+  that delays each unit's clock to a common insertion delay keeps the budget
+  table and the unit layouts, but with the trees as they are it cannot
+  balance the loop at both corners, so the loop's insertion delay must come
+  down as well.
   The rst_sync_n row of that run fails by up to 8.1 ns because the
   synchronizer then drives the unbuffered reset pins of every synthesized
   unit. The nets of hrl_top are ideal, because the block has no floorplan,
@@ -300,11 +287,9 @@ must stay below 40,000.
   end of its walk never moves the bound inside the windows of the rate
   cases, so only the unit test of the schedule checks it.
 - Most of the power at 10% load is the leakage of the fakeram Liberty
-  models (13.4 mW of 17.8 mW in F), which the clock gates cannot reduce. The
-  larger number of smaller macros chosen to fit the arrays raised it from
-  8.5 mW.
-- The gate enables of the context RAMs and payload banks are deeper than
-  before: a 3-bit row decode after the walk's address multiplexer for the
+  models (13.4 mW of 17.8 mW in F), which the clock gates cannot reduce.
+- The gate enables of the context RAMs and payload banks are deep: a 3-bit
+  row decode after the walk's address multiplexer for the
   hit and pointer tables, and the beat issue and segment adder of emit for
   the payload, with the lane compare of hitbuf's held word after it. With
   ideal clocks after `make synth` the worst enable has
@@ -326,8 +311,7 @@ must stay below 40,000.
   results of the order proof and five rules on the words the walker reads.
   They follow from the order checks in the real design by an argument that
   no tool checks (doc/verification.rst, Bounded response). The response task
-  is the longest of make formal (17 to 21 minutes of wall time on the loaded
-  machine), and the CI run was not repeated with it.
+  is the longest of make formal.
   An independent review of the order proof showed two gaps with faults that
   passed it (doc/verification.rst, Review of the order proof). Both are
   closed. The stop at an ID stack wrap (E5 of `formal/emit_order_faults.md`)
@@ -349,11 +333,10 @@ must stay below 40,000.
   reaches every cover point of the order checker in both builds.
 - The emit proof covers build F only. Build S has no ID stack, and its frame
   and record order is checked in simulation by the same checker.
-- The proof of the watched frame's record (emit task records, 13 minutes
-  unloaded) and the cover that runs a watched frame to its frame record (emit
-  task cover_frame, 12 minutes unloaded) run with make formal-emit-full, not
-  in CI. Both passed on this revision, in 22 and 17 minutes of process time
-  with the machine loaded.
+- The proof of the watched frame's record (emit task records) and the cover
+  that runs a watched frame to its frame record (emit task cover_frame) run
+  with make formal-emit-full, not in CI. Both passed on this revision, in 7.6
+  and 7.9 minutes.
 - The cell banks use 11 of the 39 bits of their fakeram7_2048x39 macros,
   because every smaller shape needs at least eight
   macros for 2,048 words and costs more once the placement halo is counted.
