@@ -142,6 +142,12 @@ def cost_of(frame):
                 beats=len(frame.beats()))
 
 
+def schedule_of_costs(costs):
+    """The ideal schedule of frames given by cost_of, whose output is not needed."""
+    return hrl_rate.ideal_schedule(
+        [hrl_rate.FrameCost(cost.hits, cost.words, 0, cost.beats) for cost in costs])
+
+
 def absorbed(costs, build, payload_words):
     """Frames that walk, and frames taken in whole, while the output is stalled.
 
@@ -183,9 +189,7 @@ def fill_cycles(costs, walked, count):
     second of them, and the frames in the queue need at most their own words after that.
     """
     if count >= walked + NUM_CTX:
-        schedule = hrl_rate.ideal_schedule(
-            [hrl_rate.FrameCost(cost.hits, cost.words, 0, cost.beats)
-             for cost in costs[:walked + NUM_CTX]])
+        schedule = schedule_of_costs(costs[:walked + NUM_CTX])
         contexts_in = schedule.commit[-1] + hrl_rate.COMMIT_START_CYCLES
         return contexts_in + sum(cost.beats for cost in costs[walked + NUM_CTX:count])
     if sum(cost.entries for cost in costs[NUM_CTX:count]) <= COMMIT_QUEUE_DEPTH:

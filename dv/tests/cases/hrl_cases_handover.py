@@ -5,7 +5,8 @@ import random
 import hrl_frames as frames
 import hrl_rate
 from hrl_cases import check_registers, case
-from hrl_cases_flow import cost_of, frame_of_words, one_hit_frame, short_frame
+from hrl_cases_flow import (cost_of, frame_of_words, one_hit_frame, schedule_of_costs,
+                            short_frame)
 from hrl_frames import make_hit, frame_of, null_frame
 from hrl_model import REG_ID, REG_STATUS, Stimulus
 
@@ -24,9 +25,7 @@ RESET_SPREAD = 8
 
 
 def schedule_of(group):
-    costs = [hrl_rate.FrameCost(cost.hits, cost.words, 0, cost.beats)
-             for cost in map(cost_of, group)]
-    return hrl_rate.ideal_schedule(costs)
+    return schedule_of_costs(map(cost_of, group))
 
 
 def one_hit_pair(rng):
