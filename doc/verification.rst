@@ -526,26 +526,15 @@ that only exercises a rule is not counted as its check.
        half of every cycle out of reset. The flip is undone before the next
        rising edge
 
-On the revision before the stress cases, with the port checks and the spec
-cases, every case of both builds passed, 69 cases of each, and so did the
-runs of smoke, random_mix, double_abort and reset_fill from all-zero and
-all-one state, the label check of the spec cases and the model self-tests.
-The label checks of the other cases, the unit testbenches, coverage and the
-mutants were not run with them. A throwaway copy of the testbench made each
-port check fail on smoke and reset_init in build F, with INIT taken one cycle
-longer or shorter, the pslverr of DRAIN_MAX inverted, the held data compared
-with one bit flipped and INIT_BUSY expected to fall two cycles early. Another
-copy, whose s_axis_tready port was ANDed with s_axis_tvalid outside hrl_top,
-failed the tvalid probe on smoke.
-
-After the stress cases were merged and spec_ctrl_word_cycle was moved to
-``K`` lines, the model self-tests passed, and smoke, random_mix, reset_fill,
-double_abort, ctl_drain_clear with its probe run, the two spec cases and the
-eight stress cases passed in both builds at SEED 0, each with its label
-check. The runs of smoke, random_mix, double_abort, reset_fill and the eight
-stress cases from all-zero and all-one state gave the same output beats on
-the same cycles as the random run in both builds. The other cases, the unit
-testbenches, coverage and the mutants were not run on this revision. The
+On this revision every case of both builds passes with its label check (87
+cases of each), and so do the runs of smoke, random_mix, double_abort and
+reset_fill from all-zero and all-one state, the model self-tests and the unit
+testbenches (make test in the CI run). A throwaway copy of the testbench made
+each port check fail on smoke and reset_init in build F, with INIT taken one
+cycle longer or shorter, the pslverr of DRAIN_MAX inverted, the held data
+compared with one bit flipped and INIT_BUSY expected to fall two cycles
+early. Another copy, whose s_axis_tready port was ANDed with s_axis_tvalid
+outside hrl_top, failed the tvalid probe on smoke. The
 ``apb`` lines count 38 writes beside a word in spec_ctrl_word_cycle and 48 in
 stress_config_first_word, 24 in the cycle of a first word and 24 in the cycle
 after it.
@@ -606,9 +595,8 @@ gives the reads, those in the cycle before or of a FRAMES_IN or FRAMES_OUT
 change, those inside a fill or drain window, and the DRAIN_MAX writes inside
 a drain window with those that keep the newest drain.
 
-All 66 cases of each build passed these checks on the revision before the
-spec cases, with
-183,994 counter reads in F and 258,165 in S, and 164 DRAIN_MAX writes of
+All 87 cases of each build pass these checks on this revision, with 288,632
+counter reads in F and 350,094 in S, and 164 DRAIN_MAX writes of
 ctl_drain_clear in each build matched to their probe reads (75 and 80 inside
 a drain window, 10 and 8 of them keeping the newest drain). Each check was
 also made to fail in build F by a throwaway copy of the testbench that moved
@@ -1247,6 +1235,7 @@ write.
        one cycle after the last beat
      - k-induction of depth 3 with 43 harness invariants
      - proven for every reachable state, queue and ring wrap-around included
+       (4.3 minutes in the CI run of this revision)
    * - records
      - the checks of prove, and the watched frame's record fields, its CLUSTERS
        count and the hit and segment counts of its frame_done
@@ -1404,17 +1393,16 @@ first cycle only, so a reset during traffic is not covered either.
      - result
    * - order prove
      - 1-induction (smtbmc with bitwuzla) with 170 harness invariants and 26 checks
-     - proven for every reachable state (5.4 minutes of process time on this revision)
+     - proven for every reachable state
    * - order cover
      - cover from any state that meets every check (the checks are assumed and reset
        is left out)
-     - every cover reached by step 9 (3.0 minutes of process time)
+     - every cover reached by step 9
    * - order response_prove
      - 7-induction (smtbmc with bitwuzla) of 27 response invariants and the four response
        assertions, with the invariants and checks of order prove assumed and five rules on
        the words the walker reads (see Bounded response)
      - proven for every reachable state, F's frame record out within 6,874 cycles
-       (15.4 minutes of process time, 17.0 minutes of wall time)
 
 ``make formal`` runs the order prove and cover tasks one after the other in one lane, the
 response task in a second lane and the frame prove and cover tasks in a third, next to the
@@ -1422,17 +1410,11 @@ two walk tasks, so five solver processes run at a time. It prints the method of 
 result. A prove task passes only with a k-induction proof and a cover task only with every
 cover reached, and the response task passes only if order prove has a proof in the same
 run. A bounded pass prints BOUNDED and any other result FAIL, and both fail the target.
-On this revision ``make formal`` printed PASS for all seven results and took 21.4 minutes,
-with the emit fault run beside it and a load average of about 15 from other work on the
-8-core machine. The response task set that time. After that run the rule on the cluster
-counts of frames before F was corrected, because the walker clears walker_cluster only as
-it leaves IDLE and counts a cluster only once it has left it, so the rule as first written
-did not hold in IDLE or inside the last cluster before F. The response task was then run
-alone on the corrected harness and passed again (15.4 minutes of process time, 17.0
-minutes of wall time). The other tasks do not read the response block. The order prove task took 5.4 minutes of
-process time (11.0 minutes of wall time), the order cover task 3.0 (4.9), the frame prove
-task 8.2 (15.7), the walk prove task 9.0 (16.5) and the walk cover task 6.5 (12.0). The
-largest solver process reached 1.4 GB. ``.ci/run`` was not run on this revision.
+In the CI run of this revision ``make formal`` printed PASS for all seven
+results, beside the rest of the run on the 8-core machine. The order prove task took
+3.1 minutes of wall time, the order cover task 1.7, the response task 6.7, the frame
+prove task 4.3, the frame cover task 0.1, the walk prove task 4.9 and the walk cover
+task 4.0.
 
 The covers show that the rules and invariants leave room for the watched entries to
 pass a ring wrap and a full ring. Each needs the watched entry to be written, or
@@ -1689,11 +1671,9 @@ induction step at the named assertion, not a trace from reset. A bounded check o
 order harness from reset on E1 reached cycle 12 after 5 minutes with smtbmc and cycle
 10 after about a minute with abc bmc3, each cycle taking about twice as long as the one
 before, short of the 15 to 20 cycles that these bugs need. The trace from reset
-therefore comes from the testbench. The fault run took 27.6 minutes on this revision beside
-``make formal``, most of it the order prove and response tasks on E5 (9 and 10 minutes of
-wall time). After the rule correction described under Order of hits and clusters, E5 was
-run again alone (``formal/emit_order_faults.py E5``) and was caught the same way, the
-response proof failing at inv_r_stall, in 22.9 minutes.
+therefore comes from the testbench. On this revision ``make formal-emit-faults`` caught
+each of E1 to E5 at the assertions in the table, in 10.0 minutes with nothing else
+running.
 
 Review of the order proof
 ^^^^^^^^^^^^^^^^^^^^^^^^^

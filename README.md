@@ -134,7 +134,7 @@ was run on.
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
 | line and branch coverage, both builds | 99.4% of 355 line points, 99.7% of 578 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| CI run, clean clone, empty HOME | on ae80911, this revision but for a reflow of README: passed in 1,502 s on this 8-core machine with nothing else running, and in 1,664 s on 8ff3ca5 with gate-level runs and a floorplan beside it. make test 359 passed, coverage 99.4% of lines and 99.7% of branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | on 7ee70ed, this revision but for README and a change to the case generators that leaves the stimulus and expected files of every case it touches byte for byte the same: passed in 742 s on this 8-core machine with nothing else running. make test 359 passed, coverage 99.4% of lines and 99.7% of branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal pass on this revision, the response task the longest. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
@@ -311,7 +311,8 @@ must stay below 40,000.
   results of the order proof and five rules on the words the walker reads.
   They follow from the order checks in the real design by an argument that
   no tool checks (doc/verification.rst, Bounded response). The response task
-  is the longest of make formal.
+  is the longest of make formal (6.7 minutes in the CI run of this
+  revision).
   An independent review of the order proof showed two gaps with faults that
   passed it (doc/verification.rst, Review of the order proof). Both are
   closed. The stop at an ID stack wrap (E5 of `formal/emit_order_faults.md`)
@@ -381,8 +382,6 @@ must stay below 40,000.
   netlist port. In flow_ring_wrap_short no cluster's ID stack entries
   straddle the end of the ring (stack_wrap_cover of the order checker is not
   reached in it), so at gate level that corner is not covered.
-- The CI run of this revision took 1,502 s unloaded, within the 30 minutes
-  that CI aims at but with little to spare.
 - A review of the RTL before release left these in units that were being
   laid out, because a change voids their layouts: the local parameters of
   ingest are in mixed case (HasPayload, QueueCountW) where the other units
