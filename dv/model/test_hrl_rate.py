@@ -101,7 +101,7 @@ def test_frames_without_hits_take_the_commit_stage_in_turn():
 
 def test_null_frames_wait_for_the_commits_of_a_hit():
     # 16 cycles a group, where overlapping the commits of consecutive frames gives 13
-    hit = FrameCost(hits=1, words=2, beats=6, input_words=2)
+    hit = hit_frame(1, 2, 6)
     costs = [hit, NULL_FRAME, NULL_FRAME] * 3
     schedule = hrl_rate.ideal_schedule(costs)
     assert schedule.accept == [2, 3, 4, 6, 7, 8, 10, 11, 12]
