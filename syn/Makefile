@@ -132,6 +132,20 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout run $* failed"; exit 1; }; } && \
 	  echo $$(( $$(date +%s) - start )) > $(PNR_ROOT)/$*/pnr_seconds.txt
 
+# Continue a run that stopped at PNR_STEP or was killed, from its last finished step. The run
+# keeps the checksums that it started with, so the report still fails it if the inputs changed.
+.PHONY: $(addprefix pnr-resume-,$(PNR_RUNS))
+
+$(addprefix pnr-resume-,$(PNR_RUNS)): pnr-resume-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -s $(PNR_ROOT)/$*/inputs.sha256 || { echo "no run $* to resume"; exit 1; }
+	cd $(PNR_ROOT)/$* && start=$$(date +%s) && \
+	  before=$$(cat $(PNR_ROOT)/$*/pnr_seconds.txt 2> /dev/null || echo 0) && \
+	  rm -f $(PNR_ROOT)/$*/pnr_seconds.txt && \
+	  { $(call pnr_flow,$*) $(PNR_STEP) >> $(PNR_ROOT)/$*/flow.log 2>&1 || \
+	    { tail -n 40 $(PNR_ROOT)/$*/flow.log; echo "layout run $* failed"; exit 1; }; } && \
+	  echo $$(( before + $$(date +%s) - start )) > $(PNR_ROOT)/$*/pnr_seconds.txt
+
 # Synthesis alone of a layout run, into the run's own folder, for the gate-level test of the
 # units. The run stops at the netlist, before the flow reads the SDC into its database.
 .PHONY: $(addprefix pnr-synth-,$(PNR_RUNS))
