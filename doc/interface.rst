@@ -10,8 +10,7 @@ output frame, which ends with a frame record. Frames leave in arrival order.
 
 This document is the reference for verification. Everything a testbench can
 see at the ports and registers is defined here, and the reference model is
-written from it alone. The last section defines the interfaces between the
-units of the RTL.
+written from it alone.
 
 Sizes
 -----
@@ -540,12 +539,12 @@ Registers
 
 The APB4 slave has no wait states. PREADY is high in every access phase once
 the logic is out of reset, and low while it is in reset. A read returns the
-register as it is in the access phase, the cycle that completes the transfer. paddr bits 1:0 are
-ignored. An access to an address not in the table completes with PSLVERR high,
-reads zero and changes nothing. pprot is ignored. A write updates only the
-byte lanes whose pstrb bit is set. Writes to read-only registers are ignored
-without an error. Counters are 32 bits, wrap around and are cleared only by
-reset.
+register as it is in the access phase, the cycle that completes the transfer.
+Bits 1:0 of paddr and the whole of pprot are ignored. An access to an address
+not in the table completes with PSLVERR high, reads zero and changes nothing.
+A write updates only the byte lanes whose pstrb bit is set. Writes to
+read-only registers are ignored without an error. Counters are 32 bits, wrap
+around and are cleared only by reset.
 
 .. list-table::
    :header-rows: 1
@@ -658,15 +657,15 @@ STATUS bits:
    * - 6, 7
      - reserved
      - read zero
-   * - 31 to 10
-     - reserved
-     - read zero
    * - 8
      - WALK_ACTIVE
      - a walk slot is in progress. A frame without hits takes no slot
    * - 9
      - SCRUB_ACTIVE
      - a frame context is being scrubbed
+   * - 31 to 10
+     - reserved
+     - read zero
 
 Busy bits
 ^^^^^^^^^
@@ -862,8 +861,9 @@ once the emission rings have room for the frame. A frame of n hits reserves
 from the start of its walk to the end of its emission. It uses one ID stack
 entry per hit and one per cluster and one record per cluster, and the next
 frame's entries follow directly after them. At most EMIT_FRAMES frames are
-between the start of their walk and the end of their emission. The emission of frame k starts once its walk has started and the
-emission of frame k-1 has ended.
+between the start of their walk and the end of their emission. The emission
+of frame k starts once its walk has started and the emission of frame k-1 has
+ended.
 
 The walk spends exactly five cycles on every accepted hit, whatever the
 cluster topology. When the next frame is ready, its first walk slot follows
@@ -989,13 +989,14 @@ Requests that meet
 Unit interfaces
 ---------------
 
-The RTL is split into the units below. Shared types and sizes are in
-``hrl_pkg``. Signal names follow source_destination_meaning with a stage
-suffix ``_sN`` naming the pipeline stage of the producing unit in which the
-value is valid. Unit ports carry the names used below; the stage suffix is
-added inside the units. Status and data signals between units are driven by
-flops of the producer. RAM requests may be decoded from the requester's flops
-in the cycle they are presented. Every request is a single-cycle pulse, and
+The units of the RTL (Horley-TCE architecture, section Units) are connected
+by the signals below. Shared types and sizes are in ``hrl_pkg``. Signal
+names follow source_destination_meaning with a stage suffix ``_sN`` naming
+the pipeline stage of the producing unit in which the value is valid. Unit
+ports carry the names used below, and the stage suffix is added inside the
+units. Status and data signals between units are driven by flops of the
+producer. RAM requests may be decoded from the requester's flops in the cycle
+they are presented. Every request is a single-cycle pulse, and
 read data from a RAM is valid in the cycle after the request and held until
 the next read. A RAM's clock-gate enable must be a flop or logic of flops
 that does not depend on any RAM's read data in the same cycle, and it must be
@@ -1143,9 +1144,10 @@ addresses in ring order. The offset counts up, and offset 2,047 of a segment
 is followed by offset 0 of the next segment. A frame's first word follows the
 previous frame's last word. Words of a hit later cut short by tlast keep
 their addresses. The write of a segment's first word (offset 0) takes a
-segment from the free count, which is PAYLOAD_SEGMENTS after reset. The frame that writes a segment's last word
-fills it, and its fill summary counts the segments it filled. A frame stores
-at most 8,192 words, so it fills at most FRAME_SEGMENTS_MAX = 4 segments.
+segment from the free count, which is PAYLOAD_SEGMENTS after reset. The
+frame that writes a segment's last word fills it, and its fill summary counts
+the segments it filled. A frame stores at most 8,192 words, so it fills at
+most FRAME_SEGMENTS_MAX = 4 segments.
 
 A commit reads the hit's cell in one cycle and, in the next, writes the cell
 (unless taken), writes the hit table row and pointer table row and sets the
@@ -1180,9 +1182,9 @@ read data stays inside hrl_loop.
      - valid and hit number
    * - ingest_store_bank_gate
      - bank_gate_t
-     - clock gate enable per context and bank: the cell read of the head
-       entry and the cell write of the write stage, also a write that the
-       collision check drops. Decoded from flops only
+     - clock gate enable per context and bank, for the cell read of the head
+       entry and for the cell write of the write stage, also when the
+       collision check drops that write. Decoded from flops only
    * - ingest_store_row_en, ingest_store_row_ctx, ingest_store_row_addr,
        ingest_store_row_wdata
      - logic, logic, [HIT_W-1:0], commit_hit_t
