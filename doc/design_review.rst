@@ -5,8 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked concrete cases through it. A second review of the plan
 against the requirements followed. Each finding below names its failing case,
 its severity, the fix and the test or run that covers it. Test names are the
-cases of ``dv/tests/cases/hrl_cases.py``, run by ``make test`` in both builds
-unless the row says otherwise.
+cases of the modules ``dv/tests/cases/hrl_cases*.py``, run by ``make test`` in
+both builds unless the row says otherwise.
 
 The frame flow was changed later to remove two rate weaknesses found by
 measurement (P-1, P-2): the commit queue was made to hold a whole frame, the
@@ -101,7 +101,7 @@ reset and a TBIN_SHIFT write in mid-frame.
        load while scattered singletons of the same n and W do not stall.
      - The frame context is released when its walk ends. Two emission
        buffers and three payload slots carry the frame to the output.
-     - drain_topology (equal drain across topologies), throughput_f (input
+     - drain_topology (equal drain across topologies), throughput_f (F, input
        acceptance of end-entry tracks, mid-entry tracks and scattered
        singletons at equal n and W), stall_long
    * - DR-2
@@ -278,7 +278,7 @@ reset and a TBIN_SHIFT write in mid-frame.
        multiplexer to the walk loop.
      - The rule counts the flow's halo of 5 um by 2 um, which keeps every
        cell bank in one fakeram7_2048x39.
-     - make -C syn macros (shapes per build and size against the config)
+     - make -C syn macros (shapes per build against the config)
    * - R4-3
      - low
      - The flow's macro list could not name exactly the shapes used when the
@@ -299,12 +299,13 @@ reset and a TBIN_SHIFT write in mid-frame.
      - low
      - A layout of a unit without the reset synchronizer has no pin to time
        its ports against.
-     - The loop partition, the one unit layout, times its ports against
-       the clock pin of the flop that drives walk_ctl_active, with port
-       budgets that follow from the neighboring units' flops (Horley-TCE
-       architecture, Layout partitions). The SDC of each build takes this
-       reference when the partition is the top module.
-     - make pnr (run F_loop). Only synthesis and floorplan have run.
+     - Each unit laid out alone times its ports against the clock pin of one
+       flop on its ungated clock (in the loop, the flop that drives
+       walk_ctl_active), with port budgets that follow from the neighboring
+       units' flops (Horley-TCE architecture, Layout partitions). The SDC of
+       each build takes this reference when a unit is the top module.
+     - make pnr. The units that are not yet routed are listed in the README
+       known issues
    * - R4-6
      - low
      - With the plan's own figures the layout size was still above 40,000
@@ -345,7 +346,7 @@ reset and a TBIN_SHIFT write in mid-frame.
        steered by walk_store_row_sel instead of the read enable, and cand_ok
        and frame_ready stay on en.
      - make -C syn gate-audit, both builds; a_walk_row_sel_covers,
-       a_table_one_source, a_ptr_one_source in every case; inv_return_ok in
+       a_table_one_source in every case, a_ptr_one_source in every F case; inv_return_ok in
        make formal-walk. The enable slack is measured by make synth and the
        layout only
    * - R5-3
@@ -419,25 +420,24 @@ reset and a TBIN_SHIFT write in mid-frame.
        1,196 ps, outside what the earlier loop run had shown.
      - Class select (25%) for the cell and row addresses, contexts, write
        data and pend sets. Decode stays for cell_en, cell_we, row_wdata and
-       the bank gates.
+       the bank gates. R8-2 later gave cell_we and row_wdata the flop class.
      - make -C syn synth-F_ingest, make pnr (run F_loop)
    * - R6-8
      - medium
      - The collision check of a commit leaves the loop on store_cell_rdata
        and comes back on ingest_store_cell_en, cell_we and row_wdata in the
        same cycle, which leaves ingest 263 ps.
-     - Ingest selects the cell's valid bit with a one-hot flop and an
-       AND-OR, which leaves 78.3 ps at synthesis. Moving the select into the
-       loop, which removes the round trip, changes the loop's RTL and waits
-       for the next loop run.
-     - make -C syn synth-F_ingest. Open for the layout, see README known
-       issues
+     - Ingest selected the cell's valid bit with a one-hot flop and an
+       AND-OR, which left 78.3 ps at synthesis. R8-1 to R8-3 then moved the
+       check into hrl_idstore, which removes the round trip.
+     - make -C syn synth-F_ingest for the interim select, then R8-1 to R8-3
    * - R6-9
      - medium
      - A unit's result would still count after a later change to its RTL or
        to a budget row that it shares with another unit.
      - Each run keeps the checksums of its unit's RTL files, the SDC, the
-       budget table and its config settings, and the layout report compares
+       budget table, the unit's macro placement script where it has one and
+       its config settings, and the layout report compares
        every port delay of the run with what the SDC and the table give now.
        Either difference fails the report.
      - make pnr-report
@@ -541,7 +541,8 @@ reset and a TBIN_SHIFT write in mid-frame.
      - Both rows take the flop class. The minimum delay of every row between
        units is the 25 ps skew allowance, whatever its class, so hold was not
        affected.
-     - make -C syn synth-F_loop, synth-F_ingest
+     - make -C syn synth-F_loop and synth-F_ingest, not run since the change
+       (see README known issues)
    * - R8-3
      - high
      - After global routing the loop of F missed WC setup by 129.2 ps from
