@@ -4,9 +4,16 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked concrete cases through it. A second review of the plan
 against the requirements followed. Each finding below names its failing case,
-its severity, the fix and the test or run that covers it. Test names are the
+its severity, the fix and the test or run that checks it. Test names are the
 cases of the modules ``dv/tests/cases/hrl_cases*.py``, run by ``make test`` in
 both builds unless the row says otherwise.
+
+Cases traced and found sound in the first review: straight tracks, channel
+turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
+branch, a 2x2 block, singletons, entry selection right after a cluster ends,
+bank and row conflicts in the walk slot, channels 0 and 255, bins 0 and 63,
+two-cycle commits on one bank, ID stack and record RAM sizes, INIT after
+reset and a TBIN_SHIFT write in mid-frame.
 
 The frame flow was changed later to remove two rate weaknesses found by
 measurement (P-1, P-2): the commit queue was made to hold a whole frame, the
@@ -77,13 +84,6 @@ after INIT, the scrub of a frame with collision hits, overflow truncation,
 the read data hold rule, the bank accesses per hit, the clock-gate rule and
 the cycle timing at the block's ports.
 
-Cases traced and found sound in the first review: straight tracks, channel
-turn-backs at the entry and in mid-chain, rings of four and six hits, a Y
-branch, a 2x2 block, singletons, entry selection right after a cluster ends,
-bank and row conflicts in the walk slot, channels 0 and 255, bins 0 and 63,
-two-cycle commits on one bank, ID stack and record RAM sizes, INIT after
-reset and a TBIN_SHIFT write in mid-frame.
-
 .. list-table::
    :header-rows: 1
    :widths: 6 8 34 32 20
@@ -92,7 +92,7 @@ reset and a TBIN_SHIFT write in mid-frame.
      - severity
      - failing case
      - fix
-     - covered by
+     - checked by
    * - DR-1
      - high
      - A context held until its emission ended. In F at full load a 256-hit
@@ -111,7 +111,7 @@ reset and a TBIN_SHIFT write in mid-frame.
        input words.
      - None possible at the required width. The specification states that F
        sustains W / (W + 2C + 2) of full input load.
-     - throughput_f checks input acceptance against W / (W + 2C + 2);
+     - throughput_f checks input acceptance against W / (W + 2C + 2), and
        throughput_s shows that S has no trailer term
    * - DR-3
      - medium
@@ -129,11 +129,11 @@ reset and a TBIN_SHIFT write in mid-frame.
      - Fill ends only after the last commit is written, the encoder settles
        before the walk may start, and the walk ends when the visited count
        equals the accepted count.
-     - idle_one_hit; release assertion in the walk checker
+     - idle_one_hit and the release assertion of the walk checker
    * - DR-5
      - high
      - A 1,025-hit frame was aborted, losing 1,024 good hits, and the emitter
-       waited for a walk that never came: deadlock.
+       waited for a walk that never came, so the block deadlocked.
      - OVF_POLICY keep (reset value) truncates to hits 0 to 1,023. OVF_POLICY
        drop aborts and scrubs. Every aborted frame passes the walk as a
        frame of zero hits.
@@ -152,14 +152,14 @@ reset and a TBIN_SHIFT write in mid-frame.
        null frame into an idle context reported the previous frame's
        fields.
      - The gate is also enabled in the cycle a context is granted.
-     - idle_one_hit; gate assertion in the store checker
+     - idle_one_hit and the gate assertion of the store checker
    * - DR-8
      - medium
      - The walk start-up between back-to-back walks became input deadtime at
        rated load (144 cycles for 16 hits in 80 words).
      - The next frame's entry row is read in the last slot of the previous
        walk, so consecutive walks have no gap.
-     - back_to_back_small; zero-gap assertion in the top checker
+     - back_to_back_small and the zero-gap assertion of the top checker
    * - DR-9
      - medium
      - One clock gate per context could not meet the 15% enabled-flop target
@@ -168,7 +168,7 @@ reset and a TBIN_SHIFT write in mid-frame.
      - Each 32-bit pend group has its own enable, and a first-level encoder
        register loads only when its group changed.
      - power_low and power_full (enabled-flop fraction printed by the power
-       checker); enable assertions in the store checker
+       checker) and the enable assertions of the store checker
    * - R2-1
      - high
      - After a sample count of 0 or over 28 the hit was dropped and parsing
@@ -186,8 +186,8 @@ reset and a TBIN_SHIFT write in mid-frame.
        limit.
      - Ingest parses into a commit queue, and only the commits wait for the
        context.
-     - throughput_s (S, 15-sample hits, input always valid: one word per
-       cycle). The specification states the remaining stall when a frame is
+     - throughput_s (S, 15-sample hits with the input always valid, one word
+       per cycle). The specification states the remaining stall when a frame is
        larger than the next one
    * - P-1
      - high
@@ -210,15 +210,15 @@ reset and a TBIN_SHIFT write in mid-frame.
      - rate_random, rate_alternate, rate_ramp (both builds)
    * - R3-1
      - high
-     - F, frames of one hit: each of the three payload slots was held for
-       about 36 cycles from the frame's first word to its last beat, so a
+     - In F, with frames of one hit, each of the three payload slots was held
+       for about 36 cycles from the frame's first word to its last beat, so a
        frame took at least 12 cycles against the output bound of 9 (0.42
        words per cycle against 0.56).
      - The payload became a ring of 12 segments of 2,048 words. A frame
        starts on the next free segment and takes up to four, and segments are
        freed in frame order. Small frames then hold one segment each, so up
        to 12 are in flight.
-     - rate_n1, rate_n2, rate_one_sample_n1 (F); flow_ring_wrap
+     - rate_n1, rate_n2, rate_one_sample_n1 (F) and flow_ring_wrap
    * - R3-2
      - high
      - Rings of 4,096 ID entries and 2,048 records held exactly two
@@ -230,8 +230,8 @@ reset and a TBIN_SHIFT write in mid-frame.
      - rate_alternate, flow_rings_full
    * - R3-3
      - high
-     - An emit frame queue of 8 entries: a 1,024-hit chain followed by seven
-       small frames made the next large frame wait for the chain's last
+     - With an emit frame queue of 8 entries, a 1,024-hit chain followed by
+       seven small frames made the next large frame wait for the chain's last
        beat, and the output then idled for most of that frame's walk.
      - Up to 4,096 frames are held between walk start and emission end. 4,096
        queued frames give the output at least 8,192 beats of work, more
@@ -253,7 +253,7 @@ reset and a TBIN_SHIFT write in mid-frame.
      - The tracking and hold flops run on the free-running clock and only
        the array clock is gated. An assertion ties the tracking flop to the
        previous cycle's read.
-     - every case (assertion in the RAM wrapper checker); flow_queue_full
+     - every case (assertion in the RAM wrapper checker) and flow_queue_full
    * - R3-6
      - low
      - A power assertion defined idle by contents would fire in INIT and on
@@ -270,7 +270,7 @@ reset and a TBIN_SHIFT write in mid-frame.
        open for all 2,048 writes. A bound assertion requires the gate open in
        every cycle with an access.
      - reset_init, reset_walk, reset_emit and every case (gate assertion in
-       the RAM wrapper checker); a_reset_bank_unclocked
+       the RAM wrapper checker), and a_reset_bank_unclocked
    * - R4-2
      - medium
      - The shape rule depended on a halo the plan did not give. Without a
@@ -323,13 +323,13 @@ reset and a TBIN_SHIFT write in mid-frame.
        bin b. Built from the C0 set, which holds no row at the last channel,
        the C1 bank set is empty, so the C1 read of channel 254 meets closed
        gates and the pair is split or a stale cell is visited.
-     - The C1 set is loaded in C0 from the slot hit alone: the banks of
-       channel - 1 at bin - 1, bin and bin + 1 within 0 to NUM_BINS - 1, for
-       every non-collision hit off channel 0. The limit NUM_CHANNELS - 1
+     - The C1 set is loaded in C0 from the slot hit alone. It holds the banks
+       of channel - 1 at bin - 1, bin and bin + 1 within 0 to NUM_BINS - 1,
+       for every non-collision hit off channel 0. The limit NUM_CHANNELS - 1
        applies to the C0 row only.
      - gate_edges (new, pairs at channels 254 and 255 and at 1 and 0 at
-       bins 0, 10 and 63), corners; a_walk_bank_gate_exact in every case,
-       in the walk unit testbench and in make formal-walk;
+       bins 0, 10 and 63) and corners, a_walk_bank_gate_exact in every case,
+       in the walk unit testbench and in make formal-walk, and
        a_row_gate_open_on_access. With the C1 set built under the C0 rule,
        gate_edges and corners fail on a_walk_bank_gate_exact
    * - R5-2
@@ -345,10 +345,10 @@ reset and a TBIN_SHIFT write in mid-frame.
        the address is steered by flops. The table address multiplexers are
        steered by walk_store_row_sel instead of the read enable, and cand_ok
        and frame_ready stay on en.
-     - make -C syn gate-audit, both builds; a_walk_row_sel_covers,
-       a_table_one_source in every case, a_ptr_one_source in every F case; inv_return_ok in
-       make formal-walk. The enable slack is measured by make synth and the
-       layout only
+     - make -C syn gate-audit in both builds, a_walk_row_sel_covers and
+       a_table_one_source in every case, a_ptr_one_source in every F case and
+       inv_return_ok in make formal-walk. The enable slack is measured by make
+       synth and the layout only
    * - R5-3
      - low
      - At the formal size every array is flops without a gate, so make
@@ -356,7 +356,7 @@ reset and a TBIN_SHIFT write in mid-frame.
      - The harness asserts the walk's gate outputs, which are walk logic
        alone (a_walk_bank_gate_exact, a_walk_row_sel_covers). That every
        access meets an open gate is checked in simulation only.
-     - make formal-walk; the RAM wrapper, store and hitbuf checkers in
+     - make formal-walk, and the RAM wrapper, store and hitbuf checkers in
        every case
    * - R6-1
      - high
@@ -473,11 +473,11 @@ reset and a TBIN_SHIFT write in mid-frame.
        segment is full. With the last write at offset 2,046 and a word
        accepted that goes to 2,047, the next word would take a segment with
        none free and overwrite unsent words.
-     - The ready flop counts the word accepted in the cycle: the next word
+     - The ready flop counts the word accepted in the cycle, so the next word
        needs a segment when no segment is open or the accepted word fills
        the open one. A take at a free count of zero is asserted against.
-     - a_payload_segment_free and a_payload_take_with_free in the ingest checker;
-       payload_fill_release, payload_fill_reset
+     - a_payload_segment_free and a_payload_take_with_free in the ingest
+       checker, payload_fill_release and payload_fill_reset
    * - R7-2
      - high
      - An aborted frame was taken to be scrubbed and never sent, so the
@@ -512,7 +512,7 @@ reset and a TBIN_SHIFT write in mid-frame.
        and wrap the 3-bit count.
      - None needed. The sample count is limited to 28, so a hit has at most
        eight words and a frame at most 8,192.
-     - a_payload_frame_segments in the ingest checker; payload_ring_edges
+     - a_payload_frame_segments in the ingest checker and payload_ring_edges
        (8,192-word frames at offsets 0 and 20)
    * - R7-6
      - low
@@ -520,7 +520,7 @@ reset and a TBIN_SHIFT write in mid-frame.
        frames without stored words.
      - None needed. Every frame sends a frame record, and the free pulse is
        the done pulse of that record.
-     - a_payload_busy in the ingest checker; payload_busy_edges and the
+     - a_payload_busy in the ingest checker, payload_busy_edges and the
        STATUS checks of every case
    * - R8-1
      - high
@@ -531,8 +531,8 @@ reset and a TBIN_SHIFT write in mid-frame.
        first commit reaches a bank after the last INIT write, and ctl starts
        the scrub of an aborted frame only after its fill done, which follows
        the write cycle of the frame's last commit.
-     - a_cell_source_exclusive in the store checker; reset_init,
-       flow_abort_queued, stress_abort_overflow, stream_commit_collisions
+     - a_cell_source_exclusive in the store checker, reset_init,
+       flow_abort_queued, stress_abort_overflow and stream_commit_collisions
    * - R8-2
      - medium
      - The rows of ingest_store_cell_we and ingest_store_row_wdata kept the
