@@ -45,7 +45,8 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --coverage-user $(LINE_COVERAG
 LIBERTY_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 LIBERTY_FILES = $(addprefix $(LIBERTY_DIR)/,fakeram7_2048x39.lib fakeram7_128x64.lib fakeram7_256x32.lib asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 
-.PHONY: all lint test elab tools cases sims runs labels inits pytest units covers figures summary clean \
+.PHONY: all lint test elab tools cases sims runs labels records inits pytest units covers figures \
+	summary clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix cases-,$(BUILDS)) \
 	$(addprefix unit-,$(UNIT_BENCHES))
 
@@ -69,7 +70,7 @@ $(addprefix lint-,$(BUILDS)): lint-%: tools
 test: tools
 	@rm -rf $(RESULT_ROOT)
 	$(MAKE) --no-print-directory -j$(JOBS) cases sims
-	$(MAKE) --no-print-directory -j$(JOBS) runs labels inits pytest units
+	$(MAKE) --no-print-directory -j$(JOBS) runs labels records inits pytest units
 	$(MAKE) --no-print-directory covers figures
 	$(MAKE) --no-print-directory summary
 
@@ -98,6 +99,7 @@ LONG_STIMULI = $(filter $(patsubst %/long,%/stim.txt,$(wildcard $(CASE_ROOT)/*/*
 CASE_STIMULI = $(LONG_STIMULI) $(filter-out $(LONG_STIMULI),$(SIZED_STIMULI))
 CASE_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.sim,$(CASE_STIMULI))
 LABEL_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.label,$(CASE_STIMULI))
+RECORD_RESULTS = $(patsubst $(CASE_ROOT)/%/stim.txt,$(RESULT_ROOT)/%.records,$(CASE_STIMULI))
 
 # cases run again from all-zero and all-one flop and RAM state, both builds
 INIT_CASES := smoke random_mix double_abort reset_fill
@@ -109,6 +111,7 @@ PROBE_CASES := ctl_drain_clear
 
 runs: $(CASE_RESULTS)
 labels: $(LABEL_RESULTS)
+records: $(RECORD_RESULTS)
 inits: $(INIT_RESULTS)
 
 # Each case gets its own seed, input gap and output stall from a hash of its name and SEED, so a
@@ -180,6 +183,29 @@ $(RESULT_ROOT)/%.label: $(RESULT_ROOT)/%.sim
 	  echo "FAIL $$(tail -n 1 $$log | cut -c1-240)" > $@; \
 	fi
 
+# The records are recomputed from the stimulus for the block output and for the model stream. An
+# S case is also compared with the F output of the same case, so it waits for that run.
+$(RESULT_ROOT)/%.records: $(RESULT_ROOT)/%.sim
+	@build=$(firstword $(subst /, ,$*)); case_dir=$(CASE_ROOT)/$*; log=$$case_dir/records.log; \
+	reference=$(CASE_ROOT)/F/$(notdir $*); options=; \
+	if [ $$build = S ] && [ -d $$reference ]; then options="--reference $$reference"; fi; \
+	failures=; : > $$log; \
+	for output in out.txt expected.txt; do \
+	  if ! $(PYTHON) dv/model/hrl_record_check.py --build $$build --output $$output $$options \
+	      $$case_dir >> $$log 2>&1; then \
+	    failures="$$failures$${failures:+; }$$(tail -n 1 $$log)"; \
+	  fi; \
+	done; \
+	if [ -z "$$failures" ]; then \
+	  echo PASS > $@; \
+	else \
+	  echo "FAIL $$(echo "$$failures" | cut -c1-240)" > $@; \
+	fi
+
+$(foreach stim,$(wildcard $(CASE_ROOT)/S/*/stim.txt),$(if $(wildcard $(subst /S/,/F/,$(stim))),\
+  $(eval $(RESULT_ROOT)/S/$(notdir $(patsubst %/stim.txt,%,$(stim))).records: \
+    $(RESULT_ROOT)/F/$(notdir $(patsubst %/stim.txt,%,$(stim))).sim)))
+
 pytest:
 	@mkdir -p $(RESULT_ROOT)
 	@if $(PYTHON) -m pytest -q -p no:cacheprovider dv/model > $(RESULT_ROOT)/pytest.log 2>&1; then \
@@ -226,8 +252,8 @@ figures:
 # then the reason) is reported but does not fail the target.
 summary:
 	@passed=0; failed=0; known=0; \
-	for result in $$(find $(RESULT_ROOT) -name '*.sim' -o -name '*.label' -o -name '*.init' -o -name '*.self' \
-	    -o -name '*.unit' | sort); do \
+	for result in $$(find $(RESULT_ROOT) -name '*.sim' -o -name '*.label' -o -name '*.records' -o -name '*.init' \
+	    -o -name '*.self' -o -name '*.unit' | sort); do \
 	  name=$${result#$(RESULT_ROOT)/}; name=$${name%.*}; kind=$${result##*.}; \
 	  status=$$(cut -d' ' -f1 $$result); \
 	  if [ "$$status" = PASS ]; then \

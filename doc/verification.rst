@@ -414,6 +414,20 @@ Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
 with ``scipy.ndimage.label`` that each emitted cluster lies in one component
 and each unbranched component leaves as exactly one cluster.
 
+The records are recomputed from the interface specification by
+``dv/model/hrl_record_check.py``, which parses the stimulus itself and shares
+no code with the model. In F every field of a cluster record is worked out
+from the hits sent before it, with the collision status of each hit taken
+from the input frame, and the sent clusters must match a walk written from
+section Walk order. In S the cluster records are worked out from the input
+with the membership of that walk, and every S frame whose F run of the same
+case holds the same input frame must carry exactly the records of that F
+output frame. Every frame record is recomputed from the input, with CLUSTERS
+equal to the records sent and at least the number of components and
+collision hits. The check runs on the testbench output (``out.txt``) and on
+the model stream (``expected.txt``) of every case, and a mismatch in either
+fails the case.
+
 In every case the testbench also reads STATUS and the counters in the
 background, in runs of back-to-back reads one every two cycles. Half of the
 reads go to STATUS and the others to one of the ten registers from
