@@ -12,8 +12,8 @@ because its layouts do not yet meet the sign-off rules (see known issues).
 
 ```
             +------------+ commit  +---------------------------------+
- s_axis --->| hrl_ingest |-------->| context 0          context 1    |
-            +------------+         | hrl_idstore        hrl_idstore  |
+ s_axis --->| hrl_ingest |-------->| hrl_idstore, contexts 0 and 1   |
+            +------------+         | context 0          context 1    |
                   |                | hrl_pend           hrl_pend     |
                   |                +---------------------------------+
                   |                      | walk
@@ -60,10 +60,12 @@ because its layouts do not yet meet the sign-off rules (see known issues).
 - APB4 registers: identification, control, status, counters and drain
   measurement. The C header is `sw/hrl_tce_regs.h`.
 
-The specification is `doc/interface.rst`, the design is described in
-`doc/architecture.rst`, `doc/design_review.rst` lists the review
-findings and the tests that cover them, and `doc/verification.rst` gives the
-test plan and the proofs.
+The specification is the Horley-TCE interface specification
+(`doc/interface.rst`), and the design is described in Horley-TCE
+architecture (`doc/architecture.rst`). The Design review
+(`doc/design_review.rst`) lists the review findings with the test or run
+that checks each, and Horley-TCE verification (`doc/verification.rst`) gives
+the test plan and the proofs.
 
 ## Running
 
@@ -109,10 +111,12 @@ stays low through INIT and never follows s_axis_tvalid within a cycle, and
 that a stalled output beat is held. Four cases of each build run again from
 all-zero and all-one state and must give the same output beats on the same
 cycles. Checker modules with concurrent assertions are bound into every unit
-and the top (`dv/checkers/`). Every F case also passes a check with
-`scipy.ndimage.label` that each cluster lies in one component and each
-unbranched component leaves as one cluster. The walk and emit units have
-testbenches of their own in `dv/tests/`.
+and the top (`dv/checkers/`). Every case of both builds also passes a check
+with `scipy.ndimage.label` that each unbranched component leaves as one
+cluster. In F each cluster must also lie in one component, and in S each
+such component must match one cluster record in hit count, extents and
+charge. The walk and emit units have testbenches of their own in
+`dv/tests/`.
 
 ## Measured results
 
@@ -126,33 +130,33 @@ was run on.
 | drain of a frame of n hits, every topology | 5n + 1 cycles (DRAIN_LAST against the model) | at most max(W, 5n) + 64, equal across topologies | `make test` (drain_topology) |
 | gap between back-to-back walks | 0 cycles (bound assertion) | 0 | `make test` (back_to_back_small) |
 | sustained input, every rate case below, both builds | 99.8% to 100.3% of the bound | at least 98% of the bound | `make test` (rate_*) |
-| STATUS bits and counters under traffic | 473,388 STATUS reads and 638,726 counter and drain register reads in 174 runs, each checked at its access phase against the port-event rules of the specification, no mismatch. ctl_drain_clear: every DRAIN_MAX write that meets a drain end keeps the drain, 164 writes in each build | no mismatch | `make test` |
+| STATUS bits and counters under traffic | 473,388 STATUS reads and 638,726 counter and drain register reads in the 174 runs of revision 21031a6 (87 cases of each build), each checked at its access phase against the port-event rules of the specification, no mismatch. ctl_drain_clear: every DRAIN_MAX write that meets a drain end keeps the drain, 164 writes in each build | no mismatch | `make test` |
 | enabled-flop fraction at 10% input load | 4.98% (F), 4.25% (S) | at most 15% | `make test` (power_low) |
 | enabled-flop fraction at full load | 12.34% (F), 10.11% (S) | for comparison | `make test` (power_full) |
 | cell-bank accesses per hit, fill and walk | 1.99 and 6.93 | at most 2 and 7 | `make test` (power_low) |
 | macro clock enables per cycle | 0.87 of 104 macros (F), 0.41 of 60 (S) at 10% load; 7.80 (F), 3.55 (S) at full load | no edge to a RAM that no frame holds, every macro row's gate open in every cycle with an access to that row (bound assertions) | `make test` (power_low, power_full) |
 | clock-gate enables | no enable depends on RAM read data, both builds | none | `make -C syn gate-audit` |
-| line and branch coverage, both builds | 99.4% of 355 line points, 99.7% of 578 branch points (F and S merged), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
+| line and branch coverage, both builds | 99.4% of 355 line points, 99.7% of 578 branch points (F and S merged, on 73016b6), every cover point hit. The points left are the constant functions of hrl_emit_div, which run only at elaboration | 90% | `make coverage` |
 | deliberate test bugs (30 one-line RTL mutants) | all 30 killed, none equivalent, none waived | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| CI run, clean clone, empty HOME | on 7adfaf8, this revision but for README and doc/architecture.rst: passed in 1,201 s on this 8-core machine, with a layout run of ingest finishing beside it for its first minutes. make test 363 passed, coverage 99.4% of 356 lines and 99.7% of 578 branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
+| CI run, clean clone, empty HOME | on 7adfaf8, whose RTL is this revision's: passed in 1,201 s on this 8-core machine, with a layout run of ingest finishing beside it for its first minutes. make test 363 passed, coverage 99.4% of 356 lines and 99.7% of 578 branches, formal all PASS unbounded, 30 of 30 mutants killed | under 30 minutes | `.ci/run` |
 | walk proof at 16 channels, 8 bins, 16 hits | unbounded, 1-induction on the real hrl_walk, hrl_pend and hrl_idstore, frames of up to 16 hits in both contexts, aborts and scrub included, with the walk's bank gates and row select proved against its accesses; cover reached at step 82 | each hit once, neighbors, no context mixing, release at 5n | `make formal` |
 | emit proof at 16 channels, 8 bins, 16 hits | build F: frame order, tlast, output hold and frame done proved unbounded (3-induction); order of hits, cluster records and frame records proved unbounded with watched entries (1-induction, 170 harness invariants) until the 65,537th frame after reset starts; bounded response proved unbounded on the results of the order proof (7-induction, 27 response invariants): the watched frame's frame record, and its watched hits and cluster record before it, leave within 6,874 ready cycles of the end of its walk. E1 to E4 of `formal/emit_order_faults.md` each stop the order proof, and E5, a stall at the ID stack wrap, passes it and stops the response proof. All seven results of make formal pass on this revision, the response task the longest. See known issues | each hit once, end-to-end order, frames in order, each hit out within a bound | `make formal`, `make formal-emit-faults` |
 | macros, full size | F: 104 (56 fakeram7_2048x39, 16 of 128x64, 32 of 256x32), 206,685 um2, 65.3% of macro bits used. S: 60 (28 of 2048x39, 32 of 128x64), 106,392 um2, 54.6% | shapes that fit the arrays | `make -C syn macros` |
 | synthesis, F, full size | 69,383 cells, 9,048 flops, 104 macros, 213,265 um2, worst setup slack +409.0 ps (an APB read), +813.2 ps register to register (the commit queue's write index to a queue macro address), worst clock-gate enable +1,049.1 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
 | synthesis, S, full size | 58,851 cells, 7,230 flops, 60 macros, 112,417 um2, worst setup slack +411.2 ps, +846.6 ps register to register, worst clock-gate enable +1,088.9 ps, ideal clocks | 2,083 ps at the slow corner | `make synth` |
-| synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 130.1 ps (F hitbuf, the walk's pointer-table request); register to register at least +809.7 ps. Every unit of both builds was synthesized on this revision. Figures per unit and row in doc/architecture.rst (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
+| synthesis of each unit alone, full size | every budget row met with ideal clocks. Worst port path 78.3 ps (F ingest, the collision check), then 130.1 ps (F hitbuf, the walk's pointer-table request); register to register at least +809.7 ps. Every unit of both builds was synthesized on 21031a6, before the collision check moved into the loop, and not since (see known issues). Figures per unit and row in Horley-TCE architecture (Layout partitions) | no negative slack | `make -C syn synth-F_ingest` and the like |
 | power, F, slow corner, 480 MHz | 17.8 mW at 10% load and 27.8 mW at full load, of which the macros take 80.7% and 81.5% (13.4 mW of macro leakage) | printed | `make power` |
 | power, S, slow corner, 480 MHz | 10.6 mW at 10% load and 14.6 mW at full load, of which the macros take 76.1% and 75.0% (7.7 mW of macro leakage) | printed | `make power` |
-| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed on this revision. A run on 08ddb63 (32 macros, core 127,676 um2) reached detailed routing after 32 minutes with WC setup -129.2 ps after global routing, from ingest_store_cell_en through the collision check to a hit table macro, which this revision fixes (doc/design_review.rst, R8-3). Its detailed routing with 8 threads was killed by the kernel at 24.4 GB in the first iteration | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
+| layout, loop of F at full size (walk, cell banks, hit tables, both pending registers) | not routed on this revision. A run on 08ddb63 (32 macros, core 127,676 um2) reached detailed routing after 32 minutes with WC setup -129.2 ps after global routing, from ingest_store_cell_en through the collision check to a hit table macro, and its detailed routing with 8 threads was killed by the kernel at 24.4 GB in the first iteration. This revision's RTL removes that path (Design review, R8-3), but the loop has not been laid out on it | every net routed, 0 router violations, no negative setup or hold slack at WC and BC | `make -C syn pnr-F_loop` |
 | layout, ctl of F and S at full size | routed on this revision (d07fe37 inputs, checksums pass): F 3,477 cells after synthesis, 4,312 routed, 0 router violations, WC setup +83.4 ps, hold +53.6 ps, BC setup +206.4 ps, hold +13.6 ps, flow 1,039 s; S 3,577 and 4,384 cells, 0 violations, WC +56.9/+53.4 ps, BC +177.1/+15.2 ps, flow 1,061 s. Recovery and removal met at both corners | as for the loop | `make -C syn pnr-F_ctl`, `pnr-S_ctl`, `make -C syn pnr-report` |
 | layout, ingest of F at full size, 25% utilization | routed on this revision: 7,474 cells after synthesis, 9,222 routed, 24 macros, 0 router violations, WC setup +111.4 ps, hold +81.3 ps, BC setup +216.2 ps, hold +20.7 ps, recovery and removal met. Flow 2,162 s, detailed routing 24:23 at a peak of 13.8 GB | as for the loop | `make -C syn pnr-F_ingest` |
 | layout, emit of F and S (hand-placed macros) | not routed. Runs through global routing on the floorplan of this revision (emit RTL unchanged): macro placement passes, core 76,000 um2 (F) and 57,868 um2 (S), WC setup +122.1 ps and +118.5 ps, WC hold +73.2 ps and +53.4 ps, BC hold +20.0 ps, 0 routing overflow, 1.3 GB | as for the loop | `make -C syn pnr-F_emit`, `pnr-S_emit` |
 | layout, hitbuf of F (hand-placed macros) | not routed. Floorplan and placement pass on a core of 105,000 um2 | as for the loop | `make -C syn pnr-F_hitbuf` |
 | layout, loop and ingest of S | not run on this revision | as for the loop | `make pnr` |
-| timing of the assembled block, hrl_top over the unit netlists | F with the routed ctl and ingest and the other units synthesized (STA_STAGE=mix): the reference flops of ctl arrive at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC), those of ingest at 283.5 to 295.8 ps and 163.3 to 170.8 ps, so the skew between the two is 170.5 ps at WC and 103.7 ps at BC, and rows between ctl, ingest and emit and the s_axis port miss hold by up to 147.5 ps. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
+| timing of the assembled block, hrl_top over the unit netlists | F with the routed ctl (8af5606) and ingest (7c889f2) and the other units synthesized (STA_STAGE=mix): the reference flops of ctl arrive at 125.3 to 136.7 ps (WC) and 67.1 to 72.4 ps (BC), those of ingest at 283.5 to 295.8 ps and 163.3 to 170.8 ps, so the skew between the two is 170.5 ps at WC and 103.7 ps at BC, and rows between ctl, ingest and emit and the s_axis port miss hold by up to 147.5 ps. With every unit synthesized and ideal clocks (STA_STAGE=unit_synth) no class of path has negative slack in F or S, worst setup +368.5 ps (F, APB), worst hold +1.4 ps (inside emit, BC). The nets of hrl_top are ideal | every unit routed, skew within 25 ps (hold) and 50 ps (setup), no negative slack at WC and BC | `make -C syn sta-top-F`, `sta-top-S` |
 | gate-level test from X, full-size netlists of `make synth` | smoke and record_mix PASS in both builds (61 and 725 output beats in F, 28 and 152 in S), every beat compared bit for bit, no unknown output bit. flow_ring_wrap_short, which takes the ID stack ring (F) and the cluster record ring round in 27,604 cycles (F) and 27,208 (S), PASS in both builds (16,910 and 16,620 beats, 10 and 7 minutes of Icarus) | PASS, control outputs known from the first cycle of reset | `make gls` |
-| gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 10 and 7 minutes). The units ingest, loop, emit and ctl run under hand-written adapters (doc/verification.rst, Gate-level test), ctl with the ports of the reset synchronizer that it holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
-| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed ctl (8af5606) and the routed ingest (7c889f2): smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 6 minutes). F and S with the routed ctl alone: the same three PASS (4 to 5 minutes each for flow_ring_wrap_short). The ctl and ingest RTL of those revisions is this revision's. No run with a routed loop, hitbuf or emit, or with every unit routed (`make gls GLS_STAGE=final`), has been made, because those units are not routed. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"` |
+| gate-level test from X, hrl_top over the synthesized netlists of its units | F and S: smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 10 and 7 minutes). The units ingest, loop, emit and ctl run under hand-written adapters (Horley-TCE verification, Gate-level test), ctl with the ports of the reset synchronizer that it holds. The units of S are built with BUILD = BUILD_S, their own default under HRL_BUILD_S | PASS | `make gls GLS_STAGE=unit_synth` |
+| gate-level test from X, hrl_top with routed units and the RTL of the others | F with the routed ctl (8af5606) and the routed ingest (7c889f2): smoke, record_mix and flow_ring_wrap_short PASS with the same beats and cycles as on the full netlists (flow_ring_wrap_short 6 minutes). F and S with the routed ctl alone: the same three PASS (4 to 5 minutes each for flow_ring_wrap_short). The ctl RTL of 8af5606 is this revision's but for a comment in hrl_pkg. The ingest of 7c889f2 still holds the collision check that 08ddb63 moved into the loop, and the routed ingest of this revision has not been simulated. No run with a routed loop, hitbuf or emit, or with every unit routed (`make gls GLS_STAGE=final`), has been made, because those units are not routed. The RTL units are elaborated by Yosys, because Icarus cannot compile the RTL | PASS for every routed unit | `make gls-F GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"`, `make gls GLS_STAGE=final GLS_NETLIST_UNITS=ctl` |
 
 Sustained input with the output always ready and the input always valid, in
 words per cycle, measured at the output as the specification defines it,
@@ -222,9 +226,10 @@ before the port, a 50 ps allowance for the wire and the skew between the
 units, and the rest to the receiver. For hold, a unit takes its inputs as
 changing 25 ps before its own reference edge. The block's own ports keep 30%
 of the period outside the block with a minimum delay of 0. A run keeps the
-checksums of its unit's RTL files, the SDC and the budget table, and its
-config settings, and the layout report fails a run whose inputs or port
-delays have changed since (doc/architecture.rst, Layout partitions). Every
+checksums of its unit's RTL files, the SDC, the budget table and the unit's
+macro placement script where it has one, and its config settings, and the
+layout report fails a run whose inputs or port delays have changed since
+(Horley-TCE architecture, Layout partitions). Every
 timing result prints the clock period it was timed at. The fakeram Liberty has no
 corners, so memory paths use the same figures at WC and BC.
 
@@ -238,7 +243,7 @@ must stay below 40,000.
 
 - `make pnr` fails on this revision, because most units are not routed, so
   this revision is a release candidate. The collision check of a commit now
-  stays inside the loop (doc/design_review.rst, R8-1 to R8-3), which removes
+  stays inside the loop (Design review, R8-1 to R8-3), which removes
   the ingest path that missed WC setup by 15.8 ps in the last ingest layout.
   The ctl units of both builds and the ingest of F are routed on this
   revision and pass every check of the layout report (Measured results). The loop of F needs more
@@ -253,7 +258,7 @@ must stay below 40,000.
 - The port budgets of every unit are set by class in `syn/hrl_budget.tcl`
   from the logic each driver has before the port, not from a timed layout of
   the neighbors. The unit synthesis was not run again after the collision
-  check moved into the loop, so the per-row figures of doc/architecture.rst
+  check moved into the loop, so the per-row figures of Horley-TCE architecture
   (Layout partitions) are those of revision 21031a6, where the collision
   check through ingest had 78.3 ps and the walk's pointer-table request
   130.1 ps at hitbuf.
@@ -266,7 +271,7 @@ must stay below 40,000.
   arrived about 770 ps (WC) and 548 ps (BC) after the clock root after
   clock tree synthesis, so every row between two units loses the
   difference from its hold or its setup, and s_axis moves against APB by
-  the same amount (doc/architecture.rst, Port timing). A parent clock tree
+  the same amount (Horley-TCE architecture, Port timing). A parent clock tree
   that delays each unit's clock to a common insertion delay keeps the budget
   table and the unit layouts, but with the trees as they are it cannot
   balance the loop at both corners, so the loop's insertion delay must come
@@ -275,21 +280,21 @@ must stay below 40,000.
   synchronizer then drives the unbuffered reset pins of every synthesized
   unit. The nets of hrl_top are ideal, because the block has no floorplan,
   so the wire allowance and the 2 fF port load are still not checked
-  (doc/design_review.rst, R6-2, R6-3 and R6-10).
+  (Design review, R6-2, R6-3 and R6-10).
 - The payload of F reuses the sent words of its oldest segment only when
   the frame that fills that segment has been sent, so the input can be held
-  back with up to 2,047 of its 24,576 words unused (doc/design_review.rst,
+  back with up to 2,047 of its 24,576 words unused (Design review,
   R7-3). No rate case is affected.
 - The term of the ideal schedule that holds a frame's last beat until the
   end of its walk never moves the bound inside the windows of the rate
   cases, so only the unit test of the schedule checks it.
 - Most of the power at 10% load is the leakage of the fakeram Liberty
   models (13.4 mW of 17.8 mW in F), which the clock gates cannot reduce.
-- The gate enables of the context RAMs and payload banks are deep: a 3-bit
-  row decode after the walk's address multiplexer for the
-  hit and pointer tables, and the beat issue and segment adder of emit for
-  the payload, with the lane compare of hitbuf's held word after it. With
-  ideal clocks after `make synth` the worst enable has
+- The gate enables of the context RAMs and payload banks are deep. Those of
+  the hit and pointer tables have a 3-bit row decode after the walk's
+  address multiplexer, and those of the payload banks have the beat issue
+  and segment adder of emit with the lane compare of hitbuf's held word
+  after it. With ideal clocks after `make synth` the worst enable has
   +1,049.1 ps (F) and +1,088.9 ps (S), which leaves room for a gate clock
   that arrives earlier than the macro clock. The loop run timed the loop's
   gates with its clock tree through global routing, with no negative slack.
@@ -307,11 +312,11 @@ must stay below 40,000.
   stops but not one that is merely slow. The response proof assumes the
   results of the order proof and five rules on the words the walker reads.
   They follow from the order checks in the real design by an argument that
-  no tool checks (doc/verification.rst, Bounded response). The response task
+  no tool checks (Horley-TCE verification, Bounded response). The response task
   is the longest of make formal (6.7 minutes in the CI run of this
   revision).
   An independent review of the order proof showed two gaps with faults that
-  passed it (doc/verification.rst, Review of the order proof). Both are
+  passed it (Horley-TCE verification, Review of the order proof). Both are
   closed. The stop at an ID stack wrap (E5 of `formal/emit_order_faults.md`)
   passes the order proof and stops the response proof, and the windows of
   the watched hits are exactly as long as the hits, so the proof fails on
@@ -322,7 +327,7 @@ must stay below 40,000.
   and the run until the 65,537th frame after reset starts, because the
   watched frame is the first one with its 16-bit sequence number. It assumes rules on the
   entries that are not watched. Why they hold is argued in
-  doc/verification.rst (Soundness of the rules), but no tool checks that
+  Horley-TCE verification (Soundness of the rules), but no tool checks that
   argument. The order covers start from states that meet every check, not
   from reset, and on E1 to E4 the proof fails in its
   induction step, not with a trace from reset. The same checks run in
@@ -348,13 +353,13 @@ must stay below 40,000.
   prints is low by about 2% (F) and 5% (S) of its value. The widths follow
   the declarations, but a register added to the RTL must still be added to
   the checker with its enable.
-- The eight stress cases and the seed sweep (doc/verification.rst, Seed
+- The eight stress cases and the seed sweep (Horley-TCE verification, Seed
   sweep) ran before the port checks and the spec cases were merged. On this
-  revision the stress cases ran at SEED 0 only, and none of them has run
-  under `make coverage` or `make mutants`, so the coverage and mutant
-  figures do not include them. The seven payload cases and the three rate
-  cases of long and short frames are newer than the seed sweep and ran at
-  SEED 0, the payload cases of F also at two more testbench seeds.
+  revision the stress cases ran at SEED 0 only. They run in `make test` and
+  count in the coverage figures, but no row of `make mutants` takes one as
+  its test. The seven payload cases and the three rate cases of long and
+  short frames are newer than the seed sweep and ran at SEED 0, the payload
+  cases of F also at two more testbench seeds.
 - After a DRAIN_MAX write under traffic the model cannot tell which walks
   end before the write, so a later DRAIN_MAX read of the stimulus expects
   only the bits on which every outcome agrees. The exact value is checked by
@@ -363,32 +368,36 @@ must stay below 40,000.
   specification lets STATUS.EMIT_BUSY read either value, because the start of
   the walk is not seen at the ports. A late rise inside that window cannot be
   caught by the testbench.
-- Of the routed netlists only those of the ctl units of F and S and the
-  ingest of F have been simulated (`make gls GLS_STAGE=final
-  GLS_NETLIST_UNITS="ctl ingest"`), with the other units from RTL. No other
-  unit is routed, so the loop, hitbuf and emit and the block with every
-  unit routed have not been run. The RTL units
-  of such a run are elaborated by Yosys and written out as Verilog, because
-  Icarus cannot compile the RTL, so an unknown select there gives an unknown
-  result where an RTL simulator would take one branch. The gate-level test
+- Of the routed netlists only those of the ctl units of F and S (8af5606)
+  and an earlier ingest of F (7c889f2, before the collision check moved)
+  have been simulated, with the other units from RTL. The routed ingest of
+  this revision has not been simulated, and the loop, hitbuf and emit are
+  not routed, so they and the block with every unit routed have not been
+  run. The RTL units of such a run are elaborated by Yosys and written out
+  as Verilog, because Icarus cannot compile the RTL, so an unknown select
+  there gives an unknown result where an RTL simulator would take one
+  branch. The gate-level test
   runs without delays, so it checks the function of the netlists from
   unknown state and not their timing, and the clock tree of a routed unit
   adds no skew. The units ingest, loop, emit and ctl run under hand-written
-  adapters in `dv/gls`, because Icarus passes no parameter to a netlist
-  module and cannot connect the unpacked store_cell_rdata array to its flat
-  netlist port. In flow_ring_wrap_short no cluster's ID stack entries
+  adapters in `dv/gls`, because Icarus fails on a parameter given to a
+  netlist module. In flow_ring_wrap_short no cluster's ID stack entries
   straddle the end of the ring (stack_wrap_cover of the order checker is not
   reached in it), so at gate level that corner is not covered.
-- A review of the RTL before release left these in units that were being
-  laid out, because a change voids their layouts: the local parameters of
-  ingest are in mixed case (HasPayload, QueueCountW) where the other units
-  use upper case, and three mutant rows name lines that carry them; a few
-  fields of hrl_ingest_parse and hrl_ctl_regs are sized by literal widths;
-  the scrub pick of hrl_ctl assumes two contexts and at most one waiting
-  scrub with no assertion on it; group_changed_s1 of hrl_pend_enc loads on
-  every gated edge without an enable of its own. The power checker counts
-  emit's output register as loaded whenever it is free, so its enabled-flop
-  fraction is high, on the safe side.
+- A review of the RTL before release left the following in units that were
+  being laid out, because a change voids their layouts:
+  - The local parameters of ingest are in mixed case (HasPayload,
+    QueueCountW) where the other units use upper case, and three mutant rows
+    name lines that carry them.
+  - A few fields of hrl_ingest_parse and hrl_ctl_regs are sized by literal
+    widths.
+  - The scrub pick of hrl_ctl assumes two contexts and at most one waiting
+    scrub, with no assertion on it.
+  - group_changed_s1 of hrl_pend_enc loads on every gated edge without an
+    enable of its own.
+
+  The power checker counts emit's output register as loaded whenever it is
+  free, so its enabled-flop fraction is high, on the safe side.
 - STATUS.CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE are specified by windows at
   the ports in which they may read 1, because fill, scrub and walk can run
   any number of cycles ahead of a frame's output. No cycle in which they
