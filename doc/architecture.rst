@@ -19,8 +19,8 @@ stack instead of a second pass (section IV of the paper).
 .. code-block:: text
 
                +------------+ commit  +---------------------------------+
-    s_axis --->| hrl_ingest |-------->| context 0          context 1    |
-               +------------+         | hrl_idstore        hrl_idstore  |
+    s_axis --->| hrl_ingest |-------->| hrl_idstore, contexts 0 and 1   |
+               +------------+         | context 0          context 1    |
                      |                | hrl_pend           hrl_pend     |
                      |                +---------------------------------+
                      |                      | walk
@@ -341,14 +341,14 @@ hit table row inside the slot.
      - register the CH+1 row, read the CH-1 row in the same three banks
    * - C2
      - find the first valid cell in the order (c+1, b), (c+1, b-1),
-       (c+1, b+1), (c-1, b), (c-1, b-1), (c-1, b+1); at an entry, the second
+       (c+1, b+1), (c-1, b), (c-1, b-1), (c-1, b+1). At an entry, the second
        one loads the return register
    * - C3
      - choose the next hit (neighbor, then the return hit if still pending,
        then the encoder candidate after its re-check) and read its hit table
        and pointer table rows
    * - C4
-     - load the next hit's row; pass h to emit
+     - load the next hit's row and pass h to emit
 
 Cells outside the channel and bin range are never accessed, so the search
 never wraps. A collision hit touches no bank and is a singleton. A hit costs
@@ -725,10 +725,8 @@ The tables give the choice for every RAM of the block. Instances are named
 from ``hrl_top``, the number in parentheses is the number of copies, and the
 macro count and area cover all of them. Macro area is taken from the LEF
 size without the halo. The target ``make -C syn macros`` prints the macro
-count per shape of both builds at both sizes, from elaboration, and fails
+count per shape of both builds at full size, from elaboration, and fails
 unless the shapes used are exactly those listed in the build's flow config.
-
-Full size (default defines):
 
 .. list-table::
    :header-rows: 1
@@ -818,8 +816,8 @@ Full size (default defines):
      - 106,392
      - 54.6%
 
-The cell banks stay on fakeram7_2048x39 at both sizes and use less than a
-third of its bits, because every smaller shape needs eight macros or more
+The cell banks are built from fakeram7_2048x39 and use less than a third of
+its bits, because every smaller shape needs eight macros or more
 for 2,048 words. They hold half of the macro area in S and a quarter in F
 at full size.
 
@@ -1002,11 +1000,12 @@ global routing, because the flow repairs nothing after detailed routing, and
 the routed parasitics of the first ctl run took 3.9 ps from an input path
 that global routing had left at zero slack.
 
-A run keeps the checksums of its unit's RTL files, the SDC and the budget
-table, and the config's settings as its unit resolves them, and the layout
-report fails a run whose files or settings have changed since, so a run
-laid out at another period, port load, drive or budget cannot pass. A setting that applies to one unit therefore
-leaves the layouts of the others standing.
+A run keeps the checksums of its unit's RTL files, the SDC, the budget table
+and the unit's macro placement script where it has one, and the config's
+settings as its unit resolves them. The layout report fails a run whose
+files or settings have changed since, so a run laid out at another period,
+port load, drive or budget cannot pass. A setting that applies to one unit
+therefore leaves the layouts of the others standing.
 
 Port timing
 ^^^^^^^^^^^
@@ -1082,7 +1081,9 @@ decoded from ingest_store_cell_we, ingest_store_cell_ctx and
 ingest_store_cell_bank, which are flops of ingest or a multiplexer on them,
 so the bank read data never leaves the loop. The per-row slack table below
 is from the unit synthesis of revision 21031a6, before this change, and was
-not run again.
+not run again. Since then ingest_store_cell_we and ingest_store_row_wdata
+have taken the flop class (Design review, R8-2), and store_cell_rdata stays
+inside the loop, so its row no longer joins two units.
 
 The assembled block is timed in OpenSTA at WC and BC by ``make -C syn
 sta-top-F`` and ``sta-top-S`` (``syn/hrl_sta_top.tcl``). Yosys elaborates
@@ -1121,8 +1122,9 @@ ingest of F (143df88) and its loop (afa3285, with the same loop RTL and
 config) were read once in OpenROAD after clock tree synthesis
 (``4_cts.odb``), with parasitics estimated from placement, which put those
 of ctl 13 to 15 ps above its routed values. No make target repeats that
-reading. With the routed ctl (8af5606) and the routed ingest (7c889f2) of
-this revision's RTL, ``STA_STAGE=mix`` puts the reference flops of ingest
+reading. With the routed ctl of 8af5606, whose ctl RTL is this revision's,
+and the routed ingest of 7c889f2, from before the collision check moved into
+the loop, ``STA_STAGE=mix`` puts the reference flops of ingest
 170.5 ps (WC) and 103.7 ps (BC) after those of ctl. The slacks are from
 ``STA_STAGE=unit_synth``, with every unit synthesized and ideal clocks. All
 figures are in ps.
@@ -1190,8 +1192,9 @@ skew from its hold or removal, of which the receiver's -25 ps covers little. Eve
 the other way, from the loop to ctl (store_ctl\_*, walk_ctl\_*) and from ingest to ctl (ingest_ctl\_*),
 loses it from its setup, beyond the 50 ps allowance. The block's ports move
 in the same way (R6-10), because the ingest run timed s_axis against its own
-reference flop, which arrives about 210 ps after the synchronizer in ctl
-that times the block's ports.
+reference flop. After clock tree synthesis that flop arrives about 210 ps
+after the synchronizer in ctl that times the block's ports, and in the
+routed ingest of 7c889f2 it arrives 170.5 ps after it at WC.
 
 A larger allowance cannot absorb several hundred ps in a period of 2,083
 ps, and it would void the layouts of both units of every row. Timing each
@@ -1212,7 +1215,8 @@ Unit synthesis
 
 ``make -C syn synth-F_ingest`` and the like synthesize one unit alone and
 time it at WC with ideal clocks against the table. Every figure below is
-from the unit synthesis of this revision.
+from the unit synthesis of revision 21031a6, before the collision check moved
+into the loop.
 
 .. list-table::
    :header-rows: 1
@@ -1397,7 +1401,7 @@ The floorplan sizes the core of a unit as its standard cell area after
 synthesis plus the area of its macros in their LEF views, divided by the
 core utilization. The LEF area of a fakeram7 macro is 1% (2048x39), 2%
 (256x32) and 5% (128x64) above the Liberty area that the synthesis report
-gives. The table below is computed from the unit synthesis of this revision
+gives. The table below is computed from the unit synthesis of revision 21031a6
 before the core is snapped to the rows, and the halo column holds the area of
 the macros with their halos of 5 um and 2 um. The floorplan of the F loop
 gave a core of 127,676 um2.
@@ -1462,22 +1466,23 @@ gave a core of 127,676 um2.
      - 86,015
      - 62,092
 
-Only hitbuf has a larger core than the loop, by a third, and detailed routing
-of the loop already peaks at 21.6 GB of the machine's 23 GB. Its macros with
-halos take more area than the whole core of the loop, so no utilization
-brings hitbuf down to the loop's die with the halos of the config. Packed
-without gaps and with every halo inside the core, eight columns of three
-payload macros and a column of the eight small macros need at least
+At 50% only hitbuf has a larger core than the loop, by a third, and detailed
+routing of the loop already peaks at 21.6 GB of the machine's 23 GB. Its
+macros with halos take more area than the whole core of the loop, so no
+utilization brings hitbuf down to the loop's die with the halos of the other
+units. Packed without gaps and with every halo inside the core, eight columns
+of three payload macros and a column of the eight small macros need at least
 133,600 um2 (63.5% utilization, aspect ratio 1.96). With side halos of 3 um,
 twelve columns of two payload macros above a row of the small macros fit in
 122,400 um2, less than the loop's core, and the 6 um channels keep 2 um of
-rows beside the platform's 2 um row halo. Neither of these has been run.
-With the utilization and halos of the config, the floorplan of hitbuf
-places all 32 macros on a core of 169,627 um2 and a die of 414 um square,
-against the loop's 359 um, so its routing is not expected to fit the
-machine's memory. The halos of
-ingest take more than its own core at 50% in F and most of it in S, so
-ingest is laid out at 25%.
+rows beside the platform's 2 um row halo. Neither of these has been run. With
+automatic macro placement at 50% and the halos of the other units, the
+floorplan of hitbuf placed all 32 macros on a core of 169,627 um2 and a die of
+414 um square, against the loop's 359 um, so its routing was not expected to
+fit the machine's memory. Its macros are therefore placed by hand, without
+halos, on a core of 105,000 um2 (see Layout runs). The halos of ingest take
+more than its own core at 50% in F and most of it in S, so ingest is laid out
+at 25%.
 
 Layout runs
 ^^^^^^^^^^^
@@ -1490,11 +1495,10 @@ ports are buffered like those of every other unit.
 
 The loop of F is not routed. Its run on 08ddb63 reached detailed routing
 with -129.2 ps of WC setup slack after global routing, on the collision
-check from ingest_store_cell_en, which this revision removes (R8-3 of
-doc/design_review.rst). Its detailed routing with 8 threads was killed at
-24.4 GB, above the machine's 23 GB, where an earlier run with 4 threads
-peaked at 21.3 GB, so the loop must be laid out with at most 4 threads and
-nothing else running.
+check from ingest_store_cell_en, which this revision removes (Design review,
+R8-3). Its detailed routing with 8 threads was killed at 24.4 GB, above the
+machine's 23 GB, where an earlier run with 4 threads peaked at 21.3 GB, so
+the loop must be laid out with at most 4 threads and nothing else running.
 
 The emit units of both builds place their macros from
 ``syn/hrl_emit_macros.tcl``, in two rows of back-to-back pairs whose pin
