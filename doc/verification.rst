@@ -24,8 +24,9 @@ Test cases
 ----------
 
 The cases are defined in the modules ``dv/tests/cases/hrl_cases*.py`` and
-written out by ``dv/model/hrl_mkcases.py``. Every case runs in both builds
-from random flop and RAM state, with an input gap and an output stall
+written out by ``dv/model/hrl_mkcases.py``. Every case but throughput_f (F)
+and throughput_s (S) runs in both builds from random flop and RAM state,
+with an input gap and an output stall
 probability drawn from a hash of its name, unless the case sets its own
 traffic shape. A gap or stall of 101 (``TRAFFIC_ALTERNATE`` of the model)
 alternates instead of drawing: every input word follows one cycle with
@@ -411,8 +412,10 @@ in its cycle, one cycle after it and two cycles after it, and the writes
 beside a word.
 
 Every case's output also passes ``dv/model/hrl_label_check.py``, which checks
-with ``scipy.ndimage.label`` that each emitted cluster lies in one component
-and each unbranched component leaves as exactly one cluster.
+with ``scipy.ndimage.label`` that each unbranched component leaves as exactly
+one cluster. In F each emitted cluster must also lie in one component, and in
+S each such component must match one cluster record in hit count, extents
+and charge.
 
 The records are recomputed from the interface specification by
 ``dv/model/hrl_record_check.py``, which parses the stimulus itself and shares
@@ -558,7 +561,7 @@ that only exercises a rule is not counted as its check.
        half of every cycle out of reset. The flip is undone before the next
        rising edge
 
-On this revision every case of both builds passes with its label check (87
+On this revision every case of both builds passes with its label check (88
 cases of each), and so do the runs of smoke, random_mix, double_abort and
 reset_fill from all-zero and all-one state, the model self-tests and the unit
 testbenches (make test in the CI run). A throwaway copy of the testbench made
@@ -847,8 +850,8 @@ places in the RTL, so ``dv/tests/known_failures.txt`` is unchanged.
 The eight stress cases were also run at SEED 0 from all-zero and all-one
 state through the ``.init`` rule, by hand and not under ``make test``, and
 gave the same output beats on the same cycles as from random state in both
-builds. The stress cases have not been run under ``make test``, ``make
-coverage`` or ``make mutants``.
+builds. The stress cases run at SEED 0 in ``make test`` and count in ``make
+coverage``, but no row of ``make mutants`` takes one as its test.
 
 Rate measurement
 ----------------
@@ -1818,20 +1821,23 @@ unit and time it at WC with ideal clocks, with the worst port path of every
 budget row. ``make -C syn pnr-cells`` synthesizes both builds with every
 module kept and prints the standard cells and macros of each module.
 
-The macros are placed automatically with a halo of 5 um at the sides and
-2 um at the top and bottom (``MACRO_PLACE_HALO = 5 2``). The 10 um channels
-between neighbouring macros keep standard-cell rows. With a 2 um halo the
-macros form solid walls and the clock buffers placed between them cannot be
-legalized.
+The macros of the loop and ingest are placed automatically with a halo of
+5 um at the sides and 2 um at the top and bottom (``MACRO_PLACE_HALO = 5 2``).
+The 10 um channels between neighboring macros keep standard-cell rows. With
+a 2 um halo the macros form solid walls and the clock buffers placed between
+them cannot be legalized. The macros of emit (``syn/hrl_emit_macros.tcl``)
+and of the hitbuf of F (``syn/hrl_hitbuf_macros.tcl``, without halos) are
+placed by hand.
 
 ``make pnr`` runs the flow for each unit to the end of the final report:
-floorplan with automatic macro placement, placement, clock tree, global and
+floorplan with macro placement, placement, clock tree, global and
 detailed routing, fill, extraction and the final report. The work folders
 are ``build/pnr/<run>``. The units are laid out one after the other, because
 detailed routing of the loop takes about 21 GB. Before the flow starts, the
-run keeps the checksums of its unit's RTL files, of the SDC and of the budget
-table, the config settings as its unit resolves them, and the commit it was
-made from. A report script then reads the flow's logs, its final metrics and
+run keeps the checksums of its unit's RTL files, of the SDC, of the budget
+table and of the unit's macro placement script where it has one, the config
+settings as its unit resolves them, and the commit it was made from.
+A report script then reads the flow's logs, its final metrics and
 the routed database with its extracted parasitics, and prints one row per run
 and corner. It fails a run whose checksummed files or settings have changed
 since, or one whose port delays differ from those that the SDC and the budget
@@ -1989,15 +1995,12 @@ starts unknown. Note that proc turns the branches of the RTL into
 multiplexers, so an unknown select gives an unknown result where an RTL
 simulator would take one branch.
 
-Synthesis keeps the port names of a unit. A packed struct port becomes a
-vector of the same name and width, and the unpacked array port
-store_cell_rdata of hrl_loop and hrl_ingest becomes one vector of 176 bits
-with element [0][0] in the top bits. Icarus connects the packed structs of
+Synthesis keeps the port names of a unit, and a packed struct port becomes a
+vector of the same name and width. Icarus connects the packed structs of
 hrl_top to these vectors by name, but it fails on the BUILD parameter that
-hrl_top gives to a netlist module, and it cannot connect an unpacked array to
-a vector. Each unit that takes BUILD (ingest, loop, emit and ctl) therefore
-runs under a hand-written adapter in ``dv/gls`` (``hrl_<unit>_adapter.sv``),
-from a netlist or from RTL alike.
+hrl_top gives to a netlist module. Each unit that takes BUILD (ingest, loop,
+emit and ctl) therefore runs under a hand-written adapter in ``dv/gls``
+(``hrl_<unit>_adapter.sv``), from a netlist or from RTL alike.
 The adapter has the unit's name, parameters and ports and instantiates the
 unit, which the target reads from a copy with the module renamed to
 ``hrl_<unit>_netlist``. hrl_hitbuf is read from a copy under its own name.
@@ -2078,13 +2081,15 @@ and the times are Icarus run times on this machine.
      - PASS, 152 beats, 3,622 cycles, 21 s
      - PASS, 16,620 beats, 27,208 cycles, 413 s
 
-The routed netlists of the ctl units (layouts on 8af5606) and of the ingest
-of F (7c889f2), whose RTL is that of this revision, pass the same three
-cases with the same beats and cycles, with the other units from RTL: F with
-ctl and ingest routed, F with ctl routed and S with ctl routed
-(``GLS_STAGE=final GLS_NETLIST_UNITS="ctl ingest"`` and ``"ctl"``). No other
-unit is routed, so the routed loop, hitbuf and emit and the block with every
-unit routed (``GLS_STAGE=final`` for every unit) have not been run.
+The routed netlists of the ctl units (layouts on 8af5606, whose ctl RTL is
+that of this revision but for a comment in the package) and of the ingest of
+F (7c889f2, before the collision check moved into the loop) pass the same
+three cases with the same beats and cycles, with the other units from RTL.
+The runs were F with ctl and ingest routed, F with ctl routed and S with ctl
+routed (``GLS_STAGE=final`` with ``GLS_NETLIST_UNITS="ctl ingest"`` or
+``"ctl"``). The routed ingest of this revision has not been simulated. The
+loop, hitbuf and emit are not routed, so they and the block with every unit
+routed (``GLS_STAGE=final`` for every unit) have not been run.
 
 The test was shown to fail on faults forced onto the output ports of the F
 netlist of ``make synth`` by a second top module, in throwaway runs of smoke.
