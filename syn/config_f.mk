@@ -67,6 +67,8 @@ export MACRO_PLACEMENT_TCL = $(HRL_ROOT)/syn/hrl_hitbuf_macros.tcl
 export MACRO_PLACE_HALO = 0 0
 # the last payload column backs onto the right edge, where M4 pins would face its blockage
 export PLACE_PINS_ARGS = -exclude right:*
+# a dummy load that clock tree synthesis adds finds no site between the macros
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 endif
 
 # Hold is repaired to 20 ps, because no repair follows detailed routing and its parasitics took
