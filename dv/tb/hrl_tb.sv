@@ -8,7 +8,7 @@ module hrl_tb #(
   import hrl_pkg::*;
 
   localparam int unsigned OUT_W = (BUILD == BUILD_F) ? AXIS_OUT_F_W : AXIS_OUT_S_W;
-  localparam logic [31:0] ID_EXPECTED = ID_VALUE | {24'd0, (BUILD == BUILD_F) ? ID_BUILD_F : ID_BUILD_S};
+  localparam logic [31:0] ID_EXPECTED = (BUILD == BUILD_F) ? 32'h4852_4C46 : 32'h4852_4C53;
   localparam realtime CLOCK_PERIOD = 2.0ns;
   localparam int unsigned QUIESCE_CYCLES = 200;
   localparam int unsigned POLL_GAP_CYCLES = 1;
@@ -109,6 +109,7 @@ module hrl_tb #(
     logic [3:0]  strb;
     bit          beside_word;
     int unsigned word_lag;
+    bit          first_read;
     trigger_e    trigger;
     int unsigned count;
     int unsigned limit;
@@ -139,6 +140,13 @@ module hrl_tb #(
   logic [          31:0] prdata;
   logic                  pready;
   logic                  pslverr;
+
+  // The widths above come from the design package, so they are held to the port table here.
+  initial begin
+    if (AXIS_IN_W != 64 || OUT_W != ((BUILD == BUILD_F) ? 64 : 32) || APB_ADDR_W != 12)
+      fail($sformatf("port widths s_axis_tdata %0d, m_axis_tdata %0d, paddr %0d", AXIS_IN_W, OUT_W,
+                     APB_ADDR_W));
+  end
 
   hrl_top #(
       .BUILD(BUILD)
@@ -233,6 +241,14 @@ module hrl_tb #(
   longint unsigned             trigger_tlast_cycle;
   int unsigned                 in_tlasts = 0;
   int unsigned                 trigger_out_base;
+
+  // read of an X line, in the first cycle out of the reset that the line fires
+  bit                          first_read_due = 0;
+  logic [APB_ADDR_W-1:0]       first_read_addr;
+  logic [31:0]                 first_read_value;
+  int                          first_read_line;
+  bit                          first_cycle_done = 0;
+  int unsigned                 first_cycle_reads = 0;
 
   // throughput window opened by a T line
   int unsigned                 window_beats = 0;
@@ -346,6 +362,18 @@ module hrl_tb #(
   endfunction
 
   // file reading
+  function automatic int word_count(input string text);
+    int words = 0;
+    bit in_word = 1'b0;
+    bit space;
+    for (int i = 0; i < text.len(); i++) begin
+      space = text[i] inside {" ", "\t", "\n", "\r"};
+      if (!space && !in_word) words++;
+      in_word = !space;
+    end
+    return words;
+  endfunction
+
   function automatic void read_stim(input string path);
     int fd;
     int line_number = 0;
@@ -391,6 +419,13 @@ module hrl_tb #(
         "X": begin
           if ($sscanf(text, "X %s %d", mode, item.count) != 2)
             fail($sformatf("stim line %0d", line_number));
+
+          // an optional register read whose access phase is the first cycle out of this reset
+          if (word_count(text) == 5) begin
+            if ($sscanf(text, "X %s %d %h %h", mode, item.count, item.addr, item.value) != 4)
+              fail($sformatf("stim line %0d", line_number));
+            item.first_read = 1'b1;
+          end
           item.kind = ITEM_RESET;
           case (mode)
             "FILL":  item.trigger = TRIGGER_FILL;
@@ -636,6 +671,7 @@ module hrl_tb #(
     if (seen_in_reset && !seen_probe_window && seen_in_valid) words_in_sync_cycle++;
     if (!seen_in_reset && seen_logic_cycle == int'(INIT_LENGTH)) check_init_end_read();
     if (cycle > 1 && !seen_in_reset) check_port_rules();
+    if (seen_apb_done && seen_logic_cycle == 0) first_cycle_done = 1'b1;
     release_edges = rst_n ? release_edges + 1 : 0;
 
     if (seen_in_beat) begin
@@ -922,6 +958,11 @@ module hrl_tb #(
     return frame_stored_word[frame_index(frame)];
   endfunction
 
+  // HITS_ACCEPTED, HITS_DROPPED, OVERFLOWS and ABORTS take the values of a frame in one cycle, and
+  // fills end in frame order, so no read of any of them may show fewer frames than an earlier read
+  // of another has shown. This is the lowest frame that the earlier reads have shown at least.
+  int fill_floor = -1;
+
   function automatic void start_busy_epoch();
     busy_epoch++;
     busy_header.delete();
@@ -940,6 +981,7 @@ module hrl_tb #(
     collision_recent.delete();
     drain_written = 1'b0;
     drain_cleared.delete();
+    fill_floor = -1;
   endfunction
 
   function automatic void note_record(input byte record);
@@ -1272,6 +1314,8 @@ module hrl_tb #(
     int low;
     int high;
     bit match = 1'b0;
+    int lowest_match = -2;
+    int highest_match = -2;
     longint low_value;
     longint high_value;
     string seen;
@@ -1303,8 +1347,20 @@ module hrl_tb #(
         last_frame_range(1'b0, now, low, high);
         if (low < high) counter_window_reads++;
         for (int frame = low; frame <= high; frame++) begin
-          if (value === 32'(fill_sum(word, frame))) match = 1'b1;
+          if (value === 32'(fill_sum(word, frame))) begin
+            match = 1'b1;
+            if (lowest_match == -2) lowest_match = frame;
+            highest_match = frame;
+          end
         end
+        if (match && highest_match < fill_floor)
+          fail($sformatf(
+               "%s shows the fill of frame %0d at the latest, an earlier read of another fill counter showed frame %0d",
+               seen,
+               highest_match,
+               fill_floor
+               ));
+        if (match && lowest_match > fill_floor) fill_floor = lowest_match;
         next_events = busy_events(high + 1);
         low_value   = fill_sum(word, low);
         high_value  = fill_sum(word, high);
@@ -1648,7 +1704,10 @@ module hrl_tb #(
     // start the first access at once, so that it falls in the first cycle out of reset
     while (apb_lock) @(posedge clk);
     cut = 1'b0;
-    if (resets_fired % 2 == 1) begin
+    if (new_epoch && first_read_due) begin
+      first_read_due = 1'b0;
+      read_first_cycle();
+    end else if (resets_fired % 2 == 1) begin
       write_ctrl_after_reset();
     end
     apb_transfer(1'b0, REG_ID, '0, '0, rdata, error, aborted);
@@ -1658,6 +1717,34 @@ module hrl_tb #(
     apb_transfer(1'b0, REG_STATUS, '0, '0, rdata, error, aborted);
     if (!aborted && (error || !rdata[0]))
       fail($sformatf("STATUS after reset: %h, pslverr %0d, INIT_BUSY expected", rdata, error));
+  endtask
+
+  // The read of an X line takes the place of the CTRL write or the ID read in the first cycle out of
+  // reset. Its expected value is the reset value from the model, or an error for an unmapped word.
+  task automatic read_first_cycle();
+    logic [31:0] rdata;
+    bit error;
+    bit aborted;
+    bit wrong;
+    first_cycle_done = 1'b0;
+    apb_transfer(1'b0, first_read_addr, '0, '0, rdata, error, aborted);
+    if (aborted) return;
+    if (!first_cycle_done)
+      fail($sformatf("stim line %0d: the read of %h did not complete in the first cycle out of reset",
+                     first_read_line, first_read_addr));
+    if (apb_mapped(first_read_addr)) wrong = error || rdata !== first_read_value;
+    else wrong = !error || rdata !== '0;
+    if (wrong)
+      fail($sformatf(
+           "stim line %0d: read of %h in the first cycle out of reset: %h pslverr %0d, expected %h%s",
+           first_read_line,
+           first_read_addr,
+           rdata,
+           error,
+           apb_mapped(first_read_addr) ? first_read_value : 32'h0,
+           apb_mapped(first_read_addr) ? "" : " with pslverr"
+           ));
+    first_cycle_reads++;
   endtask
 
   // The lock is held from the write to the write back of the reset value, so no access of the
@@ -1919,6 +2006,10 @@ module hrl_tb #(
         trigger_in_base = in_beats;
         trigger_tlast_base = in_tlasts;
         trigger_out_base = out_beats;
+        first_read_due = item.first_read;
+        first_read_addr = item.addr;
+        first_read_value = item.value;
+        first_read_line = item.line;
         trigger_armed = 1'b1;
       end
       ITEM_SHAPE: begin
@@ -2067,8 +2158,9 @@ module hrl_tb #(
       fail($sformatf(
            "%0d epochs in expected.txt, %0d run", expected_epoch_start.size() - 1, out_epoch + 1));
     $display(
-        "reset access %s: %0d resets, word offered in the second synchronizer cycle after %0d, %0d ran past INIT, %0d STATUS reads on the first cycle after it",
-        case_name, resets_fired + 1, words_in_sync_cycle, init_ends, init_end_reads);
+        "reset access %s: %0d resets, word offered in the second synchronizer cycle after %0d, %0d ran past INIT, %0d STATUS reads on the first cycle after it, %0d stimulus reads in the first cycle out of reset",
+        case_name, resets_fired + 1, words_in_sync_cycle, init_ends, init_end_reads,
+        first_cycle_reads);
     if (init_ends == 0 || init_end_reads != init_ends)
       fail("no STATUS read placed on the first cycle after INIT");
     $display(
