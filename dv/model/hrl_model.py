@@ -119,10 +119,13 @@ class ErrorRead:
     addr: int
 
 
-@dataclass(frozen=True)
+@dataclass
 class Reset:
+    """A reset, optionally with a register read whose access phase is the first cycle out of it."""
     mode: str
     count: int
+    read: int | None = None
+    expected: int | None = None
 
 
 @dataclass(frozen=True)
@@ -201,10 +204,10 @@ class Stimulus:
         self._check_no_reset("error read")
         self.items.append(ErrorRead(addr))
 
-    def reset(self, mode, count):
+    def reset(self, mode, count, read=None):
         if mode not in RESET_MODES:
             raise ValueError(f"unknown reset mode {mode}")
-        self.items.append(Reset(mode, count))
+        self.items.append(Reset(mode, count, read))
         self._reset_pending = True
 
     def epoch(self):
@@ -633,6 +636,17 @@ def is_mapped(addr):
     return (addr & ~0x3) in REGISTER_NAMES
 
 
+def first_cycle_value(build, addr):
+    """A read in the first cycle out of reset sees every register at its reset value, and STATUS
+    with INIT_BUSY set and the busy bits clear. An unmapped word reads zero."""
+    if not is_mapped(addr):
+        return 0
+    value = Registers(build).read(addr)
+    if (addr & ~0x3) == REG_STATUS:
+        value |= STATUS_INIT_BUSY
+    return value
+
+
 class Model:
     """Runs a stimulus through the block, one epoch per reset."""
 
@@ -709,6 +723,8 @@ class Model:
         elif isinstance(item, Reset):
             self.reset_mark = (item, self.beats_in, len(self.beats_out),
                                len(self.frame_results))
+            if item.read is not None:
+                item.expected = first_cycle_value(self.build, item.read)
         elif isinstance(item, Epoch):
             self._check_trigger()
             self._start_epoch()
@@ -803,6 +819,10 @@ def format_stimulus(items):
             lines.append(f"R {item.addr:03x} {item.expected:08x} {item.mask:08x}")
         elif isinstance(item, ErrorRead):
             lines.append(f"E {item.addr:03x}")
+        elif isinstance(item, Reset) and item.read is not None:
+            if item.expected is None:
+                raise ValueError("reset read without an expected value")
+            lines.append(f"X {item.mode} {item.count} {item.read:03x} {item.expected:08x}")
         elif isinstance(item, Reset):
             lines.append(f"X {item.mode} {item.count}")
         elif isinstance(item, Epoch):
@@ -854,6 +874,9 @@ def parse_stimulus(text):
                               int(fields[2], 16)))
         elif kind == "E":
             items.append(ErrorRead(int(fields[1], 16)))
+        elif kind == "X" and len(fields) == 5:
+            items.append(Reset(fields[1], int(fields[2]), int(fields[3], 16),
+                               int(fields[4], 16)))
         elif kind == "X":
             items.append(Reset(fields[1], int(fields[2])))
         elif kind == "P":

@@ -437,6 +437,22 @@ def test_reset_that_cannot_fire():
         Model(BUILD_F).run(items)
 
 
+def test_read_in_the_first_cycle_out_of_reset():
+    stim = hrl_model.Stimulus()
+    stim.write(hrl_model.REG_CTRL, 0x103)
+    for addr in (hrl_model.REG_STATUS, hrl_model.REG_CTRL, hrl_model.REG_CLUSTERS,
+                 hrl_model.REG_ID, 0x038):
+        stim.reset("LAST", 0, read=addr)
+        stim.beats([(word, index == 1) for index, word in enumerate(hit_words(3, 3, [5]))])
+        stim.epoch()
+    Model(BUILD_S).run(stim.items)
+    resets = [item for item in stim.items if isinstance(item, hrl_model.Reset)]
+    assert [item.expected for item in resets] == [0x1, 0, 0, 0x4852_4C53, 0]
+    text = hrl_model.format_stimulus(stim.items)
+    assert "X LAST 0 00c 00000001" in text.splitlines()
+    assert hrl_model.format_stimulus(hrl_model.parse_stimulus(text)) == text
+
+
 def test_config_sampled_at_first_word():
     words = hit_words(1, 0x20, [1]) + hit_words(9, 0x20, [1])
     items = frame_beats(words)[:1] + [Write(hrl_model.REG_CTRL, 1)] + frame_beats(words)[1:]
