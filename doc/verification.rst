@@ -328,6 +328,18 @@ s_axis_tvalid low, and m_axis_tready is high in every second cycle.
        INIT, with CTRL writes, DRAIN_MAX writes and unmapped reads among the
        reads, after the first reset, after a FILL reset and after a reset
        inside INIT
+   * - spec_reset_first_read
+     - every register read in the first cycle out of a reset, STATUS after a
+       FILL, WALK, EMIT, SCRUB, LAST and INIT reset, CTRL after three of them,
+       each counter and drain register after two, and two unmapped words. Each
+       reset follows traffic that moved CTRL, every counter and both drain
+       registers away from reset, or in INIT a CTRL and a DRAIN_MAX write
+   * - spec_overflow_edge
+     - frames of exactly 1,024 complete hits under each OVF_POLICY, ended by a
+       lone header with tlast, a hit cut short by tlast, a hit with a reserved
+       bit, a hit in bin 64 followed by a 1,025th complete hit, a bad COUNT, a
+       reserved word type, null words, or a 1,025th hit in the cell of a kept
+       hit. Only the last two kinds of 1,025th complete hit overflow
    * - stress_reset_points
      - 18 resets at points drawn from the case seed, three each while a
        frame fills, while a walk runs (WALK_ACTIVE read as 1), after a drawn
@@ -465,6 +477,12 @@ that only exercises a rule is not counted as its check.
        reads in cycles 2,046 and 2,048 of every reset, s_axis_tready in
        every INIT cycle, and the first word of every epoch, which is offered
        through INIT
+   * - reset values of every register, STATUS 0x1 with INIT_BUSY set and the
+       busy bits clear, in the first cycle out of reset (Clock and reset,
+       Registers, Busy bits, Counter and status timing)
+     - spec_reset_first_read
+     - the read of each X line that names a register, against the reset value
+       from the model, and that it completes in the first cycle out of reset
    * - reset in any state, FIRST_AFTER_RESET and sequence 0 (Clock and reset)
      - reset_*, reset_prefetch, flow_reset_*, ctl_reset_values,
        spec_init_status, stress_reset_points, stress_chaos
@@ -475,7 +493,7 @@ that only exercises a rule is not counted as its check.
      - frame record (FORMAT, DROPPED) and output beats against the model
    * - overflow, abort, counting rule, DROPPED at its top (Input stream)
      - overflow_keep, overflow_drop, stream_full_frames, stream_dropped_limit,
-       ctl_dropped_limit, double_abort, flow_abort_queued,
+       ctl_dropped_limit, double_abort, flow_abort_queued, spec_overflow_edge,
        stress_abort_overflow, stress_frame_sizes
      - frame record and HITS_DROPPED, OVERFLOWS and ABORTS against the model
    * - TBIN_SHIFT and OVF_POLICY sampled at the first word, writes in
@@ -538,6 +556,10 @@ that only exercises a rule is not counted as its check.
    * - counters of 32 bits that wrap (Registers)
      - ctl_counter_width, sequence_wrap, stream_dropped_limit
      - values of up to 18 bits only, because a wrap needs 2^32 events
+   * - port widths (Ports)
+     - every case
+     - the widths of s_axis_tdata, m_axis_tdata and paddr against the port
+       table, at the start of the simulation
    * - s_axis_tready independent of s_axis_tvalid (Ports)
      - every case
      - s_axis_tready before and after s_axis_tvalid is flipped in the low
@@ -556,6 +578,11 @@ outside hrl_top, failed the tvalid probe on smoke. The
 ``apb`` lines count 38 writes beside a word in spec_ctrl_word_cycle and 48 in
 stress_config_first_word, 24 in the cycle of a first word and 24 in the cycle
 after it.
+
+With spec_reset_first_read, spec_overflow_edge, the reads in the first cycle
+out of reset, the port width check and the common-frame check of the fill
+counters, ``make test`` (JOBS=2) gave 371 passed and 0 failed, every one of
+the 90 cases of each build with its label check.
 
 Two throwaway copies showed that a write placed a cycle early is caught. With
 a model that applied every write beside a word before its word, and the same
@@ -590,7 +617,8 @@ all that the windows need.
    * - HITS_ACCEPTED, HITS_DROPPED, OVERFLOWS, ABORTS
      - the sum of the model's field over frames 0 to j, for some j from the
        last frame with F(j) <= t up to the frame before the first with
-       t < T(k) + 7
+       t < T(k) + 7, and no j below the lowest that an earlier read of any of
+       the four has shown
    * - DRAIN_LAST
      - 5n(j) + 1 for some j from the last frame with L(j) <= t up to the
        frame before the first with t < T(k) + 5n(k) + 12, or 0 before the
@@ -599,6 +627,19 @@ all that the windows need.
      - the largest drain of frames i + 1 to j, with j as for DRAIN_LAST and
        i the frame whose drain DRAIN_LAST could show in the access phase of
        the last DRAIN_MAX write (i = -1 without a write)
+
+The four fill counters take the values of a frame in the same cycle and
+fills end in frame order, so a read of one of them fails when every frame
+that its value allows lies below the lowest frame that an earlier read of
+another allowed. A skew of two cycles or more between them is caught this
+way, while a skew of one cycle cannot be seen, because two reads are at least
+two cycles apart.
+
+A throwaway copy of the testbench that replaced the value of every
+HITS_DROPPED read by the sum up to the lowest frame of its window, which the
+window alone allows, failed flow_chain_small and stress_abort_overflow in build
+F on this check. A copy of the spec_reset_first_read stimulus whose STATUS read
+after a WALK reset expected 0 failed in build F on that read, with 0x1 seen.
 
 Without more information a DRAIN_MAX write inside a drain window is checked
 for either outcome. For the cases of ``PROBE_CASES`` in the Makefile
@@ -693,8 +734,9 @@ reset at the start of a case included:
        reset
      - the case fails on any handshake on s_axis, m_axis or APB
    * - first cycle out of reset
-     - the ID read completes, then a STATUS read
-     - ID value, INIT_BUSY set
+     - the ID read completes, or the read that the X line of the reset names,
+       then a STATUS read
+     - ID value or the reset value from the model, INIT_BUSY set
    * - INIT (cycles 0 to 2,047 out of reset)
      - any access of the stimulus, and a STATUS read in cycle 2,046
      - INIT_BUSY set in every STATUS read, s_axis_tready low in every cycle
@@ -705,6 +747,13 @@ reset at the start of a case included:
      - pready high, pslverr low and INIT_BUSY clear in that cycle, and the
        word offered in it taken. The case fails when a reset runs past this
        cycle without such a read
+
+An X line can name a register (``X mode count addr value``, the ``read``
+argument of ``reset`` in the model's Stimulus). Its read then takes the place
+of the ID read, or of the CTRL write after every second reset, and the case
+fails unless it completes in the first cycle out of reset with the reset value
+that the model gives, or with PSLVERR and zero data for an unmapped word. The
+count of such reads is printed on the ``reset access`` line.
 
 A stream master may raise tvalid only from the first edge after reset
 release, so the header is withdrawn on that edge and never held after it.

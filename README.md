@@ -389,6 +389,12 @@ must stay below 40,000.
   every gated edge without an enable of its own. The power checker counts
   emit's output register as loaded whenever it is free, so its enabled-flop
   fraction is high, on the safe side.
+- Three rules of the interface specification have no check. The format
+  row for a CHANNEL of NUM_CHANNELS or more can only be met at the formal
+  size, where ingest is never run. A wrap of the 32-bit counters needs 2^32
+  events. The four fill counters must change in one cycle, but reads are two
+  cycles apart, so a skew of one cycle between them cannot be seen at the
+  ports (a skew of two or more fails the counter check).
 - STATUS.CTX_BUSY, WALK_ACTIVE and SCRUB_ACTIVE are specified by windows at
   the ports in which they may read 1, because fill, scrub and walk can run
   any number of cycles ahead of a frame's output. No cycle in which they
